@@ -1,0 +1,96 @@
+==========================
+Nocera-TSN microarchitecture
+==========================
+
+The bridge is built of eight port blocks, one ingress block that parses every channel and builds its requests, one classification pipeline, the shared buffer, the egress block with its queues, schedulers, readers and editors, the register file, the statistics block and the time base. The records that pass between them are packed structs in ``nt_pkg`` and every boundary is a SystemVerilog interface with modports.
+
+.. code-block:: text
+
+   gmii_rx ──> nt_port (MAC rx) ──rx──> nt_ingress (parser, request queue) ──req──> nt_classify
+                                  └──rx──> nt_buffer (cell writers, banks, free lists, admission)
+   nt_classify ──verdict──> nt_buffer         nt_classify <──admit──> nt_buffer
+   nt_classify ──enq──> nt_egress (queues, schedulers, readers, editors) ──tx──> nt_port (MAC tx) ──> gmii_tx
+   nt_egress <──bank_rd──> nt_buffer           nt_egress ──free, credit──> nt_buffer
+   nt_regs ──cfg, table commands──> units      units ──counter events──> nt_stats
+
+Channels
+========
+
+Channel ``2p`` is the express MAC of port p, channel ``2p + 1`` its preemptable MAC and channel ``2 * NUM_PORTS`` the host. The same numbering indexes receive channels, transmit streams, readers and credits.
+
+Internal interfaces
+===================
+
+All figures below are in cycles and exact unless a bound is given.
+
+Receive channel (``nt_rx_if``, bundled as ``nt_rx_bus_if``)
+-----------------------------------------------------------
+
+A frame is a run of beats from ``sop`` to ``eop``, each marked by ``valid``; a frame may have idle cycles between its beats, and there is no back-pressure. Byte k of a beat is ``data[8k+7:8k]`` and the destination address starts at byte 0 of the ``sop`` beat. ``keep`` is all ones except on the ``eop`` beat, where it is contiguous from byte 0 and not zero. The FCS is never part of the stream. ``ts`` is valid with ``sop`` and ``host`` with ``sop`` on the host channel (zero elsewhere). ``status`` is valid with ``eop``: its ``err`` gives the receive error kind and ``length`` the stored bytes delivered.
+
+The ``eop`` beat of a network frame comes exactly 3 cycles (``RX_EOP_LATENCY``) after the cycle holding its terminate character. An oversize frame ends early with an ``eop`` beat marked ``RX_OVERSIZE`` in the cycle its length passes the port's maximum, and the rest of it is not delivered. A runt ends with ``RX_RUNT``. The host channel's ``eop`` beat comes 3 cycles after the cycle in which ``tlast`` is accepted.
+
+Frame handle (``nt_wr_done_if``)
+--------------------------------
+
+The buffer pulses ``valid[c]`` exactly 1 cycle after every ``eop`` beat of channel c, with the frame's handle: the first cell of each bank, the bank of the frame's first cell, the cell count and ``nobuf``. ``nobuf`` is set when the frame could not be stored whole, and runts carry zero cells. The data and links of every cell of the frame are written to the banks no later than 8 cycles after the pulse.
+
+Ingress request (``nt_req_if``)
+-------------------------------
+
+Each channel presents a request exactly 2 cycles after its ``eop`` beat (5 cycles after the terminate character), except for runts, which make none. A request stays on ``req[c]`` with ``valid[c]`` until the cycle in which ``ready[c]`` picks it. ``arrival`` holds the value of an 8-bit cycle counter, zero in the first cycle after reset, in the cycle the request was made. A channel queues two requests, and the arbitration bound keeps it from overflowing.
+
+Verdict (``nt_verdict_if``)
+---------------------------
+
+The pipeline gives each request one verdict exactly 16 cycles (``PIPE_LATENCY``) after the cycle in which it was picked. ``enqueue`` set means the frame's cells now belong to the queues of ``copies`` destinations; clear means the buffer returns them to the free lists. A request with ``nobuf`` always gets a drop verdict. Verdicts of one channel come in the order of its requests.
+
+Admission (``nt_admit_if``)
+---------------------------
+
+The pipeline asks once a frame, with its destination mask, the class for each destination and the cell count. The answer, the admitted subset of the destinations, comes exactly 2 cycles (``ADMIT_LATENCY``) later, and one request can be made every cycle. Admission charges the queue and port counts of every admitted copy when it answers, and counts the frame's cells in the pool.
+
+Descriptor availability
+-----------------------
+
+``desc_avail[q]`` is high while port q has at least four free descriptors, which covers the enqueues still in flight.
+
+Enqueue (``nt_enq_if``)
+-----------------------
+
+In the cycle of an enqueue verdict the pipeline drives ``valid`` with the admitted destination mask, the class for each destination and the descriptor, whose ``copies`` is the number of destinations. The egress block takes one enqueue every cycle.
+
+Bank read (``nt_bank_rd_if``)
+-----------------------------
+
+A read of cell ``req_cell[b]`` requested in cycle t returns ``rsp_data[b]`` and ``rsp_link[b]`` in cycle t + 2 (``BANK_READ_LATENCY``) with ``rsp_valid[b]``. Every request is accepted, at most one a bank a cycle. The link of a cell is the index of the frame's cell ``NUM_BANKS`` places later, which sits in the same bank; it is undefined for the last cell of the frame in that bank.
+
+Cell free (``nt_free_if``)
+--------------------------
+
+The egress block frees a cell by pulsing ``valid[b]`` with its index, at most one a bank a cycle, and every free is accepted. Unicast cells are freed as they are read; a multicast cell is freed by the read that brings its read count to the frame's ``copies``.
+
+Credit (``nt_credit_if``)
+-------------------------
+
+When reader r has read the last cell of a frame copy, or discarded it at the head of a queue, it pulses ``valid[r]`` with the port, class and cell count of that copy, and admission lowers the queue and port counts by that number of cells.
+
+Transmit stream (``nt_stream_if``, bundled as ``nt_stream_bus_if``)
+-------------------------------------------------------------------
+
+The egress block drives edited frames, destination address first, without FCS, with ``meta`` valid on ``sop``. The MAC raises ``ready`` in every cycle in which it takes a beat. Once a frame has started, the MAC takes a beat in every cycle until ``eop`` except where it inserts nothing, and a cycle with ``ready`` high and ``valid`` low inside a frame is an underrun. On an underrun, or a beat with ``err`` set, the MAC ends the frame on the line with an error character, counts it, and takes and discards the remaining beats of the frame. A frame's ``sop`` beat is valid at most 10 cycles after its enqueue on an idle port, and the MAC puts the start character on ``gmii_txd`` at most 4 cycles after taking the ``sop`` beat.
+
+Table command (``nt_tbl_cmd_if``)
+---------------------------------
+
+The register file presents one command at a time, held until ``req_ready``. The server runs it in maintenance slots and pulses ``rsp_valid`` once with the status, the result index and the result data.
+
+Counter events
+--------------
+
+Every unit reports per-port events as ``port_cnt_ev_t``: a one-cycle pulse on ``inc[n]`` adds one to counter n of that port, and the byte fields go with ``RX_FRAMES`` and ``TX_FRAMES``. Each counter has exactly one source: the port block for counters 0 to 9 of network ports, the host port for counters 0 to 9 of port 8, the pipeline for 10 to 13 and 15, and the egress block for 14.
+
+Time
+----
+
+``nt_time_if.now`` is the PTP time of the current cycle. A ``set`` or ``adjust`` pulse on ``nt_time_ctl_if`` in cycle c is seen in ``now`` from cycle c + 1.

@@ -1,0 +1,1 @@
+rtl/buf/nt_buffer.sv

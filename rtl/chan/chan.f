@@ -1,0 +1,1 @@
+rtl/chan/nt_ingress.sv

@@ -1,0 +1,3 @@
+rtl/common/nt_fifo.sv
+rtl/common/nt_ram_1r1w.sv
+rtl/common/nt_ram_1rw.sv

@@ -1,0 +1,30 @@
+module nt_ram_1r1w #(
+    parameter int DEPTH = 1024,
+    parameter int WIDTH = 32,
+    localparam int ADDR_W = (DEPTH <= 2) ? 1 : $clog2(DEPTH)
+) (
+    input  logic              clk,
+    input  logic              write_enable,
+    input  logic [ADDR_W-1:0] write_addr,
+    input  logic [ WIDTH-1:0] write_data,
+    input  logic              read_enable,
+    input  logic [ADDR_W-1:0] read_addr,
+    output logic [ WIDTH-1:0] read_data
+);
+
+  // a read of the address written in the same cycle returns the old contents
+  logic [WIDTH-1:0] mem[DEPTH];
+
+  always_ff @(posedge clk) begin
+    if (write_enable) begin
+      mem[write_addr] <= write_data;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_enable) begin
+      read_data <= mem[read_addr];
+    end
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/egress/nt_egress.sv

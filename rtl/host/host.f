@@ -1,0 +1,1 @@
+rtl/host/nt_host_port.sv

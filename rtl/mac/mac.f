@@ -1,0 +1,1 @@
+rtl/mac/nt_port.sv

@@ -1,0 +1,1 @@
+rtl/pipe/nt_classify.sv

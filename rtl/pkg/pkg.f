@@ -1,0 +1,2 @@
+rtl/pkg/nt_pkg.sv
+rtl/pkg/nt_mm_pkg.sv

@@ -1,0 +1,2 @@
+rtl/regs/nt_regs.sv
+rtl/regs/nt_stats.sv

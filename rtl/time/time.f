@@ -1,0 +1,1 @@
+rtl/time/nt_time_base.sv

@@ -1,0 +1,315 @@
+module nt_bridge
+  import nt_pkg::*;
+#(
+    parameter int NUM_PORTS = 8,
+    parameter int STREAM_TABLE_SIZE = 4096,
+    parameter int METER_COUNT = 1024,
+    parameter int FRER_HISTORY = 32,
+    parameter int GCL_DEPTH = 64,
+    localparam int NUM_BANKS = NUM_PORTS / 2,
+    localparam int NUM_CHANNELS = 2 * NUM_PORTS + 1,
+    localparam int HOST_CHANNEL = 2 * NUM_PORTS,
+    localparam int AXIL_ADDR_W = 16
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // 25GMII
+    input  logic [NUM_PORTS-1:0][63:0] gmii_rxd,
+    input  logic [NUM_PORTS-1:0][ 7:0] gmii_rxc,
+    output logic [NUM_PORTS-1:0][63:0] gmii_txd,
+    output logic [NUM_PORTS-1:0][ 7:0] gmii_txc,
+
+    // host stream into the bridge
+    input  logic        s_axis_tvalid,
+    output logic        s_axis_tready,
+    input  logic [63:0] s_axis_tdata,
+    input  logic [ 7:0] s_axis_tkeep,
+    input  logic        s_axis_tlast,
+
+    // host stream out of the bridge
+    output logic        m_axis_tvalid,
+    input  logic        m_axis_tready,
+    output logic [63:0] m_axis_tdata,
+    output logic [ 7:0] m_axis_tkeep,
+    output logic        m_axis_tlast,
+
+    // management
+    input  logic                   s_axil_awvalid,
+    output logic                   s_axil_awready,
+    input  logic [AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input  logic [            2:0] s_axil_awprot,
+    input  logic                   s_axil_wvalid,
+    output logic                   s_axil_wready,
+    input  logic [           31:0] s_axil_wdata,
+    input  logic [            3:0] s_axil_wstrb,
+    output logic                   s_axil_bvalid,
+    input  logic                   s_axil_bready,
+    output logic [            1:0] s_axil_bresp,
+    input  logic                   s_axil_arvalid,
+    output logic                   s_axil_arready,
+    input  logic [AXIL_ADDR_W-1:0] s_axil_araddr,
+    input  logic [            2:0] s_axil_arprot,
+    output logic                   s_axil_rvalid,
+    input  logic                   s_axil_rready,
+    output logic [           31:0] s_axil_rdata,
+    output logic [            1:0] s_axil_rresp,
+
+    output logic irq
+);
+
+  // build checks
+  if (!(NUM_PORTS inside {4, 8})) begin : g_bad_ports
+    $error("NUM_PORTS must be 4 or 8");
+  end
+  if (STREAM_TABLE_SIZE < 1024 || STREAM_TABLE_SIZE > 8192) begin : g_bad_stream_table
+    $error("STREAM_TABLE_SIZE must lie in 1024 to 8192");
+  end
+  if (METER_COUNT < 256 || METER_COUNT > 4096) begin : g_bad_meters
+    $error("METER_COUNT must lie in 256 to 4096");
+  end
+  if (FRER_HISTORY < 2 || FRER_HISTORY > 32) begin : g_bad_history
+    $error("FRER_HISTORY must lie in 2 to 32");
+  end
+  if (GCL_DEPTH < 16 || GCL_DEPTH > 256) begin : g_bad_gcl
+    $error("GCL_DEPTH must lie in 16 to 256");
+  end
+
+  cfg_t         cfg;
+  logic         init_done;
+  port_mask_t   link_fault;
+  port_mask_t   desc_avail;
+  port_cnt_ev_t [MAX_DEST-1:0] port_cnt_ev;
+  port_cnt_ev_t [MAX_DEST-1:0] mac_cnt_ev;
+  port_cnt_ev_t [MAX_DEST-1:0] classify_cnt_ev;
+  port_cnt_ev_t [MAX_DEST-1:0] egress_cnt_ev;
+  logic         buffer_clear_done;
+  logic         classify_clear_done;
+  logic         egress_clear_done;
+  logic         stats_clear_done;
+
+  nt_time_if time_now ();
+  nt_time_ctl_if time_ctl ();
+  nt_axil_if #(.ADDR_W(AXIL_ADDR_W)) axil ();
+  nt_tbl_cmd_if tbl_cmd ();
+  nt_cnt_rd_if cnt_rd ();
+  nt_txts_if #(.N(MAX_PORTS)) txts ();
+
+  nt_rx_if rx_channel[NUM_CHANNELS] ();
+  nt_stream_if tx_channel[NUM_CHANNELS] ();
+  nt_rx_bus_if #(.N(NUM_CHANNELS)) rx_bus ();
+  nt_stream_bus_if #(.N(NUM_CHANNELS)) tx_bus ();
+  nt_wr_done_if #(.N(NUM_CHANNELS)) wr_done ();
+  nt_req_if #(.N(NUM_CHANNELS)) ingress_req ();
+  nt_verdict_if verdict ();
+  nt_admit_if admit ();
+  nt_enq_if enq ();
+  nt_bank_rd_if #(.NB(NUM_BANKS)) bank_rd ();
+  nt_free_if #(.NB(NUM_BANKS)) cell_free ();
+  nt_credit_if #(.N(NUM_CHANNELS)) credit ();
+
+  assign init_done = buffer_clear_done && classify_clear_done && egress_clear_done
+      && stats_clear_done;
+
+  // management port
+  assign axil.awvalid = s_axil_awvalid;
+  assign axil.awaddr = s_axil_awaddr;
+  assign axil.awprot = s_axil_awprot;
+  assign axil.wvalid = s_axil_wvalid;
+  assign axil.wdata = s_axil_wdata;
+  assign axil.wstrb = s_axil_wstrb;
+  assign axil.bready = s_axil_bready;
+  assign axil.arvalid = s_axil_arvalid;
+  assign axil.araddr = s_axil_araddr;
+  assign axil.arprot = s_axil_arprot;
+  assign axil.rready = s_axil_rready;
+  assign s_axil_awready = axil.awready;
+  assign s_axil_wready = axil.wready;
+  assign s_axil_bvalid = axil.bvalid;
+  assign s_axil_bresp = axil.bresp;
+  assign s_axil_arready = axil.arready;
+  assign s_axil_rvalid = axil.rvalid;
+  assign s_axil_rdata = axil.rdata;
+  assign s_axil_rresp = axil.rresp;
+
+  nt_regs #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_regs (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .init_done (init_done),
+      .axil      (axil.subordinate),
+      .cfg       (cfg),
+      .time_ctl  (time_ctl.client),
+      .tbl       (tbl_cmd.client),
+      .cnt_rd    (cnt_rd.client),
+      .txts      (txts.sink),
+      .link_fault(link_fault),
+      .irq       (irq)
+  );
+
+  nt_stats #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_stats (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .events    (port_cnt_ev),
+      .rd        (cnt_rd.server),
+      .clear_done(stats_clear_done)
+  );
+
+  nt_time_base u_time_base (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .ctl     (time_ctl.server),
+      .time_out(time_now.source)
+  );
+
+  // ports
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    nt_port #(
+        .PORT_INDEX(p)
+    ) u_port (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .init_done  (init_done),
+        .gmii_rxd   (gmii_rxd[p]),
+        .gmii_rxc   (gmii_rxc[p]),
+        .gmii_txd   (gmii_txd[p]),
+        .gmii_txc   (gmii_txc[p]),
+        .time_in    (time_now.sink),
+        .cfg        (cfg.port[p]),
+        .rx_express (rx_channel[2*p].source),
+        .rx_preempt (rx_channel[2*p+1].source),
+        .tx_express (tx_channel[2*p].sink),
+        .tx_preempt (tx_channel[2*p+1].sink),
+        .tx_ts_valid(txts.valid[p]),
+        .tx_ts_tag  (txts.tag[p]),
+        .tx_ts      (txts.ts[p]),
+        .link_fault (link_fault[p]),
+        .cnt_ev     (mac_cnt_ev[p])
+    );
+  end
+
+  for (genvar p = NUM_PORTS; p < MAX_PORTS; p++) begin : g_no_port
+    assign txts.valid[p] = 1'b0;
+    assign txts.tag[p] = '0;
+    assign txts.ts[p] = '0;
+    assign link_fault[p] = 1'b0;
+    assign mac_cnt_ev[p] = '0;
+  end
+
+  assign link_fault[HOST_PORT] = 1'b0;
+
+  nt_host_port u_host_port (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .init_done    (init_done),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tdata (s_axis_tdata),
+      .s_axis_tkeep (s_axis_tkeep),
+      .s_axis_tlast (s_axis_tlast),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata (m_axis_tdata),
+      .m_axis_tkeep (m_axis_tkeep),
+      .m_axis_tlast (m_axis_tlast),
+      .time_in      (time_now.sink),
+      .rx           (rx_channel[HOST_CHANNEL].source),
+      .tx           (tx_channel[HOST_CHANNEL].sink),
+      .cnt_ev       (mac_cnt_ev[HOST_PORT])
+  );
+
+  // channel bundles
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel
+    assign rx_bus.valid[c] = rx_channel[c].valid;
+    assign rx_bus.data[c] = rx_channel[c].data;
+    assign rx_bus.keep[c] = rx_channel[c].keep;
+    assign rx_bus.sop[c] = rx_channel[c].sop;
+    assign rx_bus.eop[c] = rx_channel[c].eop;
+    assign rx_bus.status[c] = rx_channel[c].status;
+    assign rx_bus.ts[c] = rx_channel[c].ts;
+    assign rx_bus.host[c] = rx_channel[c].host;
+
+    assign tx_channel[c].valid = tx_bus.valid[c];
+    assign tx_channel[c].data = tx_bus.data[c];
+    assign tx_channel[c].keep = tx_bus.keep[c];
+    assign tx_channel[c].sop = tx_bus.sop[c];
+    assign tx_channel[c].eop = tx_bus.eop[c];
+    assign tx_channel[c].err = tx_bus.err[c];
+    assign tx_channel[c].meta = tx_bus.meta[c];
+    assign tx_bus.ready[c] = tx_channel[c].ready;
+  end
+
+  nt_ingress #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_ingress (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .rx     (rx_bus.sink),
+      .wr_done(wr_done.sink),
+      .req    (ingress_req.source)
+  );
+
+  nt_classify #(
+      .NUM_PORTS        (NUM_PORTS),
+      .STREAM_TABLE_SIZE(STREAM_TABLE_SIZE),
+      .METER_COUNT      (METER_COUNT),
+      .FRER_HISTORY     (FRER_HISTORY),
+      .GCL_DEPTH        (GCL_DEPTH)
+  ) u_classify (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cfg       (cfg),
+      .time_in   (time_now.sink),
+      .req       (ingress_req.sink),
+      .verdict   (verdict.source),
+      .admit     (admit.client),
+      .enq       (enq.source),
+      .tbl       (tbl_cmd.server),
+      .cnt_ev    (classify_cnt_ev),
+      .clear_done(classify_clear_done)
+  );
+
+  nt_buffer #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_buffer (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cfg       (cfg),
+      .rx        (rx_bus.sink),
+      .wr_done   (wr_done.source),
+      .verdict   (verdict.sink),
+      .admit     (admit.server),
+      .desc_avail(desc_avail),
+      .bank_rd   (bank_rd.server),
+      .free      (cell_free.sink),
+      .credit    (credit.sink),
+      .clear_done(buffer_clear_done)
+  );
+
+  nt_egress #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_egress (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cfg       (cfg),
+      .time_in   (time_now.sink),
+      .enq       (enq.sink),
+      .desc_avail(desc_avail),
+      .bank_rd   (bank_rd.client),
+      .free      (cell_free.source),
+      .credit    (credit.source),
+      .tx        (tx_bus.source),
+      .link_fault(link_fault),
+      .cnt_ev    (egress_cnt_ev),
+      .clear_done(egress_clear_done)
+  );
+
+  // counter events; each source drives only its own counters
+  for (genvar p = 0; p < MAX_DEST; p++) begin : g_cnt_ev
+    assign port_cnt_ev[p] = mac_cnt_ev[p] | classify_cnt_ev[p] | egress_cnt_ev[p];
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/top/nt_bridge.sv
