@@ -253,7 +253,7 @@ The decision applies these rules in order; the first that decides the frame ends
 6. a destination address found in the MAC table for the frame's VID goes to the entry's port mask;
 7. any other frame is flooded.
 
-Rules 6 and 7 then remove the ingress port and every port that is not a member of the VID. A frame left with no destination is dropped (``DROP_NO_DEST``). Trapped frames count in ``HOST_TRAP`` of the ingress port.
+A frame dropped by rule 1 or 2 changes no table state, so it learns nothing. Rules 6 and 7 then remove the ingress port and every port that is not a member of the VID. A frame left with no destination is dropped (``DROP_NO_DEST``). Trapped frames count in ``HOST_TRAP`` of the ingress port.
 
 MAC table
 ---------
@@ -267,7 +267,7 @@ Aging: every ``AGING_PERIOD`` units of 256 cycles, a sweep visits every set. It 
 Egress tagging and class
 ------------------------
 
-A frame leaves a port tagged when the port is not in the VID's untagged mask, and untagged otherwise. A tag that is sent carries ``0x8100``, the frame's priority, its DEI (zero for a frame that arrived untagged) and its VID. A tag is inserted after the source address, or removed, as needed. Frames from the host with a directed mask leave unchanged.
+A frame leaves a port tagged when the port is not in the VID's untagged mask, and untagged otherwise. A tag that is sent carries ``0x8100``, the frame's priority, its DEI (zero for a frame that arrived untagged) and its VID. A tag is inserted after the source address, or removed, as needed. Frames from the host with a directed mask leave unchanged, and frames toward the host are passed to it as they were received.
 
 The traffic class at egress port q is ``PCP_CLASS[q]`` applied to the frame's priority. Class 7 is served first. Frames of one class from one ingress port to one egress port leave in the order received.
 

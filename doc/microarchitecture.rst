@@ -18,6 +18,11 @@ Channels
 
 Channel ``2p`` is the express MAC of port p, channel ``2p + 1`` its preemptable MAC and channel ``2 * NUM_PORTS`` the host. The same numbering indexes receive channels, transmit streams, readers and credits.
 
+Pipeline order of discards
+==========================
+
+A frame carries every discard decided so far down the classification pipeline. Stages that read and later write a table (learning today, and the flow meters and sequence recovery when they are added) skip the write for a frame that is already discarded. The recovery stage is placed after the meter's verdict, so a copy that a bad FCS, a closed gate or a red color drops never marks its sequence number as passed, and the good copy that follows is forwarded.
+
 Internal interfaces
 ===================
 

@@ -177,6 +177,7 @@ package nt_pkg;
   } host_reason_e;
 
   typedef struct packed {
+    logic         no_edit;
     logic         tagged_in;
     logic         stag_in;
     vid_t         vid;
