@@ -1,1 +1,8 @@
+rtl/mac/nt_mac_pkg.sv
+rtl/mac/nt_crc32.sv
+rtl/mac/nt_ts_offset.sv
+rtl/mac/nt_mac_rx.sv
+rtl/mac/nt_mac_tx.sv
+rtl/mac/nt_mm_rx.sv
+rtl/mac/nt_mm_tx.sv
 rtl/mac/nt_port.sv

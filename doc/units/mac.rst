@@ -1,0 +1,173 @@
+======================
+Port MAC and time base
+======================
+
+Each network port has one port block, ``nt_port``. It holds an express and a preemptable receive MAC (``nt_mac_rx``), an express and a preemptable transmit MAC (``nt_mac_tx``), and the MAC merge placeholders ``nt_mm_rx`` and ``nt_mm_tx``. Until the MAC merge sublayer is built, ``nt_mm_rx`` passes the line to the express receive MAC and gives the preemptable one a line of idle, and ``nt_mm_tx`` lets the two transmit MACs take turns at frame boundaries with express first, so a preemptable frame is sent whole as an ordinary frame. The time base, ``nt_time_base``, is a separate unit with one instance.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Work
+   * - ``nt_mac_rx``
+     - 25GMII decode, realignment, preamble, FCS and length checks, ingress timestamp, link fault detection
+   * - ``nt_mac_tx``
+     - framing, padding, FCS, deficit idle count, underrun handling, egress timestamp, remote fault
+   * - ``nt_crc32``
+     - CRC-32 XOR matrix over a parameter number of bytes
+   * - ``nt_ts_offset``
+     - time plus a signed port offset, normalized, two cycles late
+   * - ``nt_mm_rx``, ``nt_mm_tx``
+     - MAC merge placeholders
+   * - ``nt_mac_pkg``
+     - line words, pacing record and limits shared by the MACs
+   * - ``nt_time_base``
+     - the PTP time of every cycle
+
+Cycle t below is the cycle in which a character is on ``gmii_rxd`` or ``gmii_txd``.
+
+Receive
+=======
+
+The receive MAC is a three-stage pipeline with no back-pressure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - t
+     - the line word is registered together with its lane decode (control characters, start in lane 0 or 4, preamble compares, fault ordered sets)
+   * - t + 1
+     - frame state, first ending character, realignment of a lane-4 frame by four bytes, byte count, cut at the maximum, FCS bytes taken from the last 16 line bytes, error kinds except FCS
+   * - t + 2
+     - beat assembly, CRC over the delivered words, FCS compare, eop status and counter event
+   * - t + 3
+     - beat on ``rx``
+
+A frame ends at its first control character other than the error character (``0xFE``). That is the terminate, or for a damaged frame any other control character, a start among them. A start character that ends a frame does not begin a new one. The four bytes before it are taken as the FCS and are never delivered. The eop beat therefore comes exactly 3 cycles after the cycle that holds the ending character (``RX_EOP_LATENCY``), whatever the lane. When the ending character is in the first five bytes of the aligned word, the FCS reaches back into the word before. That word is then held for one cycle and becomes the eop beat, and a gap of one cycle precedes it. Stage t + 2 sees the next line word in the input register, so it knows in time whether to hold.
+
+The CRC is run over the delivered words with a 64-bit matrix, one word a cycle. The eop beat goes through eight matrices of one to eight bytes in parallel, and the one for its length is compared with the received FCS. Each matrix is built at elaboration from the serial definition, so every output bit is a single XOR tree.
+
+Errors are decided in the order of the interface reference: preamble or SFD, code error, oversize, runt, FCS. A frame whose FCS-inclusive length passes ``MAX_FRAME`` before it ends is cut at the first aligned word that passes it, word floor(``MAX_FRAME`` / 8) + 1 of the frame. That word is delivered as the eop beat with ``RX_OVERSIZE``, or with the kind of an earlier preamble or code error, and the rest of the frame is dropped. Errors after the cut are not seen. The cut eop beat comes in cycle S + 3 + w for a lane-0 start in cycle S and S + 4 + w for a lane-4 start, w being the number of the cut word.
+
+A frame with four bytes or fewer before its ending character, including a frame that ends inside the preamble, has no data to deliver. It is passed as a single beat with ``sop``, ``eop``, ``keep`` of one byte (zero) and length 1, so that its error is still reported and counted.
+
+``status.length`` is the number of bytes delivered. The ``RX_BYTES`` event carries the FCS-inclusive length.
+
+Start of reception
+------------------
+
+After reset a start character is accepted only in a cycle in which ``init_done`` is high or has been high since reset. A frame whose start came earlier is ignored. ``RX_ENABLE`` is sampled at the start character, so a frame that has started is received whole and a disabled port counts nothing.
+
+Ingress timestamp
+-----------------
+
+``nt_ts_offset`` adds ``RX_TS_OFFSET`` to the time and normalizes nanoseconds and seconds for the whole 32-bit signed range (at most three seconds either way). Its result for cycle t is ready in cycle t + 2, where the receive MAC takes it for a frame whose start was on the line in cycle t. ``ts`` holds from cycle S + 3 until the next frame's start, so it is valid on the ``sop`` beat, which comes in cycle S + 3 at the earliest.
+
+Link fault
+----------
+
+A fault ordered set is the control character ``0x9C`` in lane 0 or 4 followed by the data bytes ``0x00 0x00 0x01`` (local fault) or ``0x00 0x00 0x02`` (remote fault). The state follows the kind last received and ends after 128 cycles without either. At the port's ``link_fault`` output the state is raised in cycle t + 2 after the first ordered set in cycle t and lowered in cycle t + 130 after the last one.
+
+Transmit
+========
+
+The transmit MAC makes one slot of eight frame-aligned bytes a cycle and passes it down a fixed pipeline, so the wire order and timing are decided in the first stage and nothing stalls afterwards.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - c
+     - slot generator: start decision, beat taken from ``tx``, padding, underrun, pacing
+   * - c + 1
+     - CRC over the data slots, FCS of the last slot
+   * - c + 2
+     - FCS and terminate placed after the last byte, the rest spilling into the next slot, idle or remote fault outside frames
+   * - c + 3
+     - line word, shifted by four bytes for a frame that starts in lane 4
+   * - c + 4
+     - word on ``gmii_txd``
+
+A frame starts when its ``sop`` beat is valid, pacing allows and the line is free. The generator then makes the preamble slot in cycle c and takes the ``sop`` beat in cycle c + 1, so the start character is on ``gmii_txd`` exactly 3 cycles after the ``sop`` beat is taken. ``ready`` is high in every cycle of a frame's data slots, one beat a slot, and low in the cycles of the preamble, padding and gap. A frame under 60 bytes is padded with zeros to 60. The slot after a last slot of four or more bytes is always free for the FCS spill, because the next start is at least two cycles after the last slot.
+
+An underrun (``ready`` high and ``valid`` low inside a frame) or a beat with ``err`` replaces that slot by an error character and a terminate. The frame is counted in ``TX_UNDERRUN``, and the remaining beats of the frame are taken and dropped.
+
+Gap and deficit idle count
+--------------------------
+
+The gap is counted in bytes from the terminate up to the next start character. When the last slot is made, the position of the terminate is known, and with it the earliest next start. A nominal gap of 12 bytes is rounded down to a start in lane 0 or 4 while the deficit, kept between 0 and 3, allows it, and rounded up otherwise. Every gap between frames that are waiting is therefore 9 to 15 bytes, and over any run of n such frames the gaps add up to 12n within 3 bytes. A frame that arrives after the earliest start begins in lane 0.
+
+The pacing record (cycles to wait, start lane, deficit) is written by the MAC whose frame ends and copied by the other MAC of the port in the same cycle, so both always agree on when the line is free. ``nt_mm_tx`` holds the preemptable MAC while the express MAC is busy or wants to start, and the express MAC while the preemptable one is busy. The frames of the two never share a line word, so the merge is a word multiplexer.
+
+Link fault, enable and reset
+----------------------------
+
+While local fault is received, no frame starts and every idle slot carries two remote fault ordered sets. While remote fault is received, no frame starts and the line carries idle. A frame that has started when a fault arrives is finished. ``TX_ENABLE`` is sampled at the start of a frame in the same way. During reset every slot register and the line register hold idle, so the line is idle from the first cycle after ``rst_n`` is sampled low.
+
+Egress timestamp
+----------------
+
+When a frame with ``meta.edit.ts_request`` starts, the MAC waits until its start character is on ``gmii_txd`` in cycle t, takes the offset time of cycle t two cycles later and pulses ``tx_ts_valid`` in cycle t + 3 with the tag.
+
+Counters
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Event
+   * - ``RX_FRAMES``, ``RX_BYTES``
+     - eop beat of a good frame, FCS-inclusive length
+   * - ``RX_FCS_ERR`` to ``RX_PREAMBLE``
+     - eop beat of a frame with that error
+   * - ``TX_FRAMES``, ``TX_BYTES``
+     - last slot of a frame sent whole, padded length with FCS
+   * - ``TX_UNDERRUN``
+     - error slot of a cut frame
+
+The two receive MACs never report in the same cycle, and neither do the two transmit MACs, so the port ORs their events.
+
+Time base
+=========
+
+The time is held as 48 bits of seconds, 32 bits of nanoseconds and a 32-bit fraction. The fraction runs one step ahead of the visible time, so the carry it gives into the nanoseconds of the step from cycle c to c + 1 is a register at the start of cycle c. The increment from ``ctl`` is registered for the same reason, and a value of ``ctl.inc_ns`` and ``ctl.inc_frac`` in cycle c is added in the step from cycle c + 1 to c + 2. Reset leaves the increment at its register reset value (2 ns and ``0x8F5C28F6``).
+
+Each step forms the sum of the nanoseconds, the whole increment, the fraction carry and the adjustment in one three-input add, and in parallel the same sum less 10^9, less 2 * 10^9 and plus 10^9. The signs of these pick the nanoseconds, and with them one of the seconds plus 2, plus 1, minus 1 or unchanged, each formed in parallel from the seconds register. There is no add across the seconds and nanoseconds in one path.
+
+A set in cycle c makes the time of cycle c + 1 equal to the value set, with the fraction cleared. An adjustment in cycle c adds its signed value to the step into cycle c + 1. ``ctl.now`` and ``time_out.now`` are the registers themselves, zero in the first cycle after reset. The adjustment must lie within plus or minus (10^9 - 1) ns, as the register reference states, and a set value should have its nanoseconds below 10^9. A value of 10^9 or more is shown for one cycle and folded into the seconds in the next step.
+
+Latencies
+=========
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Cycles
+   * - ending character on ``gmii_rxd`` to eop beat
+     - 3 exactly
+   * - start character on ``gmii_rxd`` to first data beat
+     - 4 (lane 0) or 5 (lane 4), one more when that beat is held as eop beat
+   * - start character on ``gmii_rxd`` to ``ts`` valid
+     - 3
+   * - fault ordered set on ``gmii_rxd`` to ``link_fault`` and to transmit
+     - 2
+   * - ``sop`` beat taken to start character on ``gmii_txd``
+     - 3 exactly
+   * - start character on ``gmii_txd`` to ``tx_ts_valid``
+     - 3
+   * - ``ctl`` set or adjust to ``now``
+     - 1
+   * - ``ctl`` increment to the step that uses it
+     - 1
+
+Checks
+======
+
+Bound checkers (``nt_mac_rx_check``, ``nt_mac_tx_check``, ``nt_mac_port_check``) assert the stream rules on both streams (marks only with ``valid``, no beat outside a frame, ``keep`` full inside a frame and contiguous on the eop beat, a waiting beat held stable), the eop latency and its cause, the start within 4 cycles of the ``sop`` beat, that the two transmit MACs are never busy or on the line together, that the port's counter sources never meet, and idle on the line during reset.
+
+The unit tests are ``make test-mac_port`` and ``make test-time_base``. The port test checks every FCS against zlib's CRC-32, receives every FCS-inclusive length from 64 to 2,048 bytes in both start lanes with random gaps of 5 to 24 bytes, every error kind and their precedence, runts down to an empty frame, oversize cuts, the shortest and a long gap, and the first start after initialization. It sends every length from 1 to 2,044 bytes back to back through a loopback into the receiver, checks the gap bounds and the average of exactly 12 bytes, both sources, underruns and error beats, disabled ports, link fault entry and exit in mid-frame with the exact timing, reset in mid-frame, and every timestamp with offsets near both ends of the signed range. The time base test compares every cycle of 400,000 with an exact integer model under random sets, adjustments and increments, and checks the nominal rate over 189,999 cycles to within 1 ns.

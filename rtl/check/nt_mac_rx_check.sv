@@ -1,0 +1,54 @@
+module nt_mac_rx_check
+  import nt_pkg::*;
+(
+    input logic          clk,
+    input logic          rst_n,
+    input logic          valid,
+    input logic    [7:0] keep,
+    input logic          sop,
+    input logic          eop,
+    input rx_err_e       err,
+    input logic          frame_end,
+    input logic          frame_cut
+);
+
+  logic in_frame;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_frame <= 1'b0;
+    end else if (valid) begin
+      in_frame <= !eop;
+    end
+  end
+
+  // stream rules
+  marks_need_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (sop || eop) |-> valid);
+
+  sop_starts_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) valid |-> (sop == !in_frame));
+
+  keep_full_inside :
+  assert property (@(posedge clk) disable iff (!rst_n) valid && !eop |-> keep == 8'hFF);
+
+  keep_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid && eop |-> keep != 8'h00 && ((keep + 8'd1) & keep) == 8'h00);
+
+  // an eop beat follows the decode of the ending character by two cycles, and nothing else
+  eop_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_end |-> ##2 (valid && eop));
+
+  eop_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) valid && eop |-> $past(
+      frame_end, 2
+  ) || $past(
+      frame_cut, 2
+  ));
+
+  cut_is_oversize :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_cut |-> ##2 (valid && eop && err inside {RX_OVERSIZE, RX_CODE, RX_PREAMBLE}));
+
+endmodule

@@ -1,0 +1,451 @@
+module nt_mac_rx
+  import nt_pkg::*;
+  import nt_mm_pkg::*;
+  import nt_mac_pkg::*;
+(
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       init_done,
+    input  logic           [     63:0] gmii_rxd,
+    input  logic           [      7:0] gmii_rxc,
+    input  ptp_time_t                  stamp_time,
+    input  logic                       rx_enable,
+    input  logic           [LEN_W-1:0] max_frame,
+           nt_rx_if.source             rx,
+    output logic                       local_fault,
+    output logic                       remote_fault,
+    output port_cnt_ev_t               cnt_ev
+);
+
+  localparam int COUNT_W = LEN_W + 1;
+  localparam int BEAT_COUNT_W = LEN_W - 2;
+  localparam int FAULT_TIMER_W = $clog2(FAULT_HOLD_CYCLES);
+
+  typedef enum logic [1:0] {
+    RX_IDLE,
+    RX_PREAMBLE_HIGH,
+    RX_DATA,
+    RX_DISCARD
+  } rx_state_e;
+
+  // input register and lane decode
+  logic      [             63:0] in_data;
+  logic      [              7:0] in_end;
+  logic      [              7:0] in_error;
+  logic      [              7:0] in_terminate;
+  logic                          in_start_low;
+  logic                          in_start_high;
+  logic                          in_preamble_low_ok;
+  logic                          in_preamble_high_ok;
+  logic                          in_preamble_tail_ok;
+  logic                          in_local_fault;
+  logic                          in_remote_fault;
+  logic                          in_init_done;
+
+  // frame decode
+  rx_state_e                     state;
+  logic                          lane_high;
+  logic                          armed;
+  logic      [             31:0] prev_high;
+  logic      [             63:0] prev_data;
+  logic      [      COUNT_W-1:0] byte_count;
+  logic                          preamble_err;
+  logic                          code_err;
+  logic      [              7:0] end_mask;
+  logic                          end_found;
+  logic      [              2:0] end_lane;
+  logic      [              7:0] before_end;
+  logic      [             63:0] aligned;
+  logic      [            127:0] fcs_window;
+  logic                          accept_start;
+
+  // decode to assembly
+  logic                          dec_data;
+  logic                          dec_cut;
+  logic                          dec_end;
+  logic                          dec_empty;
+  logic      [              3:0] dec_end_pos;
+  logic      [      COUNT_W-1:0] dec_total;
+  logic      [             31:0] dec_fcs;
+  rx_err_e                       dec_err;
+  logic      [             63:0] dec_word;
+
+  logic                          dec_data_q;
+  logic                          dec_cut_q;
+  logic                          dec_end_q;
+  logic                          dec_empty_q;
+  logic      [              3:0] dec_end_pos_q;
+  logic      [      COUNT_W-1:0] dec_total_q;
+  logic      [             31:0] dec_fcs_q;
+  rx_err_e                       dec_err_q;
+  logic      [             63:0] dec_word_q;
+
+  // assembly
+  logic      [             63:0] held;
+  logic      [ BEAT_COUNT_W-1:0] beat_count;
+  logic      [             31:0] crc;
+  logic      [             31:0] crc_full;
+  logic      [             31:0] crc_tail            [1:8];
+  logic                          next_ends_short;
+  logic                          tail_in_held;
+  logic      [             63:0] tail_word;
+  logic      [              3:0] tail_bytes;
+  logic                          fcs_ok;
+  logic                          emit;
+  logic                          emit_eop;
+  logic      [             63:0] emit_data;
+  logic      [              3:0] emit_bytes;
+  rx_err_e                       emit_err;
+  logic      [      COUNT_W-1:0] emit_total;
+  logic                          stamp_pending;
+
+  logic      [FAULT_TIMER_W-1:0] fault_timer;
+
+  function automatic logic [7:0] keep_of(input logic [3:0] bytes);
+    return 8'((9'd1 << bytes) - 9'd1);
+  endfunction
+
+  // lane decode
+  always_ff @(posedge clk) begin
+    in_data <= gmii_rxd;
+    for (int lane = 0; lane < 8; lane++) begin
+      in_end[lane] <= gmii_rxc[lane] && gmii_rxd[8*lane+:8] != CHAR_ERROR;
+      in_error[lane] <= gmii_rxc[lane] && gmii_rxd[8*lane+:8] == CHAR_ERROR;
+      in_terminate[lane] <= gmii_rxc[lane] && gmii_rxd[8*lane+:8] == CHAR_TERMINATE;
+    end
+    in_start_low <= gmii_rxc[0] && gmii_rxd[7:0] == CHAR_START;
+    in_start_high <= gmii_rxc[4] && gmii_rxd[39:32] == CHAR_START;
+    in_preamble_low_ok <= gmii_rxc[7:1] == '0 && gmii_rxd[63:8] == PREAMBLE_WORD[63:8];
+    in_preamble_high_ok <= gmii_rxc[7:5] == '0 && gmii_rxd[63:40] == PREAMBLE_WORD[31:8];
+    in_preamble_tail_ok <= gmii_rxc[3:0] == '0 && gmii_rxd[31:0] == PREAMBLE_WORD[63:32];
+    in_local_fault <= (gmii_rxc[3:0] == 4'b0001
+        && gmii_rxd[31:0] == {SEQ_LOCAL_FAULT, 16'h0000, CHAR_SEQUENCE})
+        || (gmii_rxc[7:4] == 4'b0001
+        && gmii_rxd[63:32] == {SEQ_LOCAL_FAULT, 16'h0000, CHAR_SEQUENCE});
+    in_remote_fault <= (gmii_rxc[3:0] == 4'b0001
+        && gmii_rxd[31:0] == {SEQ_REMOTE_FAULT, 16'h0000, CHAR_SEQUENCE})
+        || (gmii_rxc[7:4] == 4'b0001
+        && gmii_rxd[63:32] == {SEQ_REMOTE_FAULT, 16'h0000, CHAR_SEQUENCE});
+    in_init_done <= init_done;
+  end
+
+  // first control character that ends the frame
+  always_comb begin
+    case (state)
+      RX_IDLE: end_mask = in_end & (in_start_low ? 8'hFE : 8'hE0);
+      default: end_mask = in_end;
+    endcase
+    end_found = |end_mask;
+    end_lane  = '0;
+    for (int lane = 7; lane >= 0; lane--) begin
+      if (end_mask[lane]) begin
+        end_lane = 3'(lane);
+      end
+    end
+    before_end = end_found ? keep_of({1'b0, end_lane}) : 8'hFF;
+  end
+
+  assign accept_start = (armed || in_init_done) && rx_enable && (in_start_low || in_start_high);
+  assign aligned = lane_high ? {in_data[31:0], prev_high} : in_data;
+  assign fcs_window = {in_data, prev_data};
+
+  // frame decode
+  always_comb begin
+    dec_data = 1'b0;
+    dec_cut = 1'b0;
+    dec_end = 1'b0;
+    dec_empty = 1'b0;
+    dec_end_pos = lane_high ? 4'(end_lane) + 4'd4 : 4'(end_lane);
+    dec_total = '0;
+    dec_fcs = fcs_window[8*end_lane+32+:32];
+    dec_word = aligned;
+    dec_err = RX_OK;
+    case (state)
+      RX_IDLE: begin
+        if (accept_start && end_found) begin
+          dec_end   = 1'b1;
+          dec_empty = 1'b1;
+          dec_err   = RX_PREAMBLE;
+        end
+      end
+      RX_PREAMBLE_HIGH: begin
+        if (end_found) begin
+          dec_end   = 1'b1;
+          dec_empty = 1'b1;
+          dec_total = (end_lane >= 3'd4) ? COUNT_W'(end_lane - 3'd4) : '0;
+          if (preamble_err || !in_preamble_tail_ok) begin
+            dec_err = RX_PREAMBLE;
+          end else if (code_err || |(in_error & before_end) || !in_terminate[end_lane]) begin
+            dec_err = RX_CODE;
+          end else begin
+            dec_err = RX_RUNT;
+          end
+        end
+      end
+      RX_DATA: begin
+        if (end_found) begin
+          dec_end   = 1'b1;
+          dec_total = byte_count + COUNT_W'(dec_end_pos);
+          dec_empty = dec_total <= COUNT_W'(FCS_BYTES);
+          if (preamble_err) begin
+            dec_err = RX_PREAMBLE;
+          end else if (code_err || |(in_error & before_end) || !in_terminate[end_lane]) begin
+            dec_err = RX_CODE;
+          end else if (dec_total > COUNT_W'(max_frame)) begin
+            dec_err = RX_OVERSIZE;
+          end else if (dec_total < COUNT_W'(MIN_FRAME)) begin
+            dec_err = RX_RUNT;
+          end
+        end else if (byte_count + COUNT_W'(WORD_BYTES) > COUNT_W'(max_frame)) begin
+          dec_cut = 1'b1;
+          if (preamble_err) begin
+            dec_err = RX_PREAMBLE;
+          end else if (code_err || |in_error) begin
+            dec_err = RX_CODE;
+          end else begin
+            dec_err = RX_OVERSIZE;
+          end
+        end else begin
+          dec_data = 1'b1;
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    prev_high <= in_data[63:32];
+    prev_data <= in_data;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= RX_IDLE;
+      armed <= 1'b0;
+      lane_high <= 1'b0;
+      byte_count <= '0;
+      preamble_err <= 1'b0;
+      code_err <= 1'b0;
+    end else begin
+      if (in_init_done) begin
+        armed <= 1'b1;
+      end
+      case (state)
+        RX_IDLE: begin
+          if (accept_start && !end_found) begin
+            byte_count <= '0;
+            code_err   <= 1'b0;
+            if (in_start_low) begin
+              state <= RX_DATA;
+              lane_high <= 1'b0;
+              preamble_err <= !in_preamble_low_ok;
+            end else begin
+              state <= RX_PREAMBLE_HIGH;
+              lane_high <= 1'b1;
+              preamble_err <= !in_preamble_high_ok;
+            end
+          end
+        end
+        RX_PREAMBLE_HIGH: begin
+          if (end_found) begin
+            state <= RX_IDLE;
+          end else begin
+            state <= RX_DATA;
+            preamble_err <= preamble_err || !in_preamble_tail_ok;
+            code_err <= |in_error[7:4];
+          end
+        end
+        RX_DATA: begin
+          if (end_found) begin
+            state <= RX_IDLE;
+          end else if (dec_cut) begin
+            state <= RX_DISCARD;
+          end else begin
+            byte_count <= byte_count + COUNT_W'(WORD_BYTES);
+            code_err   <= code_err || |in_error;
+          end
+        end
+        default: begin
+          if (end_found) begin
+            state <= RX_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // decode register
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dec_data_q <= 1'b0;
+      dec_cut_q <= 1'b0;
+      dec_end_q <= 1'b0;
+      stamp_pending <= 1'b0;
+    end else begin
+      dec_data_q <= dec_data;
+      dec_cut_q <= dec_cut;
+      dec_end_q <= dec_end;
+      stamp_pending <= state == RX_IDLE && accept_start;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    dec_empty_q <= dec_empty;
+    dec_end_pos_q <= dec_end_pos;
+    dec_total_q <= dec_total;
+    dec_fcs_q <= dec_fcs;
+    dec_err_q <= dec_err;
+    dec_word_q <= dec_word;
+  end
+
+  // A full word is held back when the next word ends the frame within its first four bytes,
+  // because the FCS then reaches into it and it becomes the eop beat one cycle later.
+  assign next_ends_short = state == RX_DATA && (lane_high ? in_end[0] : |in_end[4:0]);
+
+  assign tail_in_held = dec_end_pos_q <= 4'd4;
+  assign tail_word = tail_in_held ? held : dec_word_q;
+  assign tail_bytes = tail_in_held ? dec_end_pos_q + 4'd4 : dec_end_pos_q - 4'd4;
+
+  nt_crc32 #(
+      .BYTES(8)
+  ) u_crc_full (
+      .crc_in (crc),
+      .data   (dec_word_q),
+      .crc_out(crc_full)
+  );
+
+  for (genvar bytes = 1; bytes <= 8; bytes++) begin : g_crc_tail
+    nt_crc32 #(
+        .BYTES(bytes)
+    ) u_crc_tail (
+        .crc_in (crc),
+        .data   (tail_word[8*bytes-1:0]),
+        .crc_out(crc_tail[bytes])
+    );
+  end
+
+  always_comb begin
+    fcs_ok = 1'b0;
+    for (int bytes = 1; bytes <= 8; bytes++) begin
+      if (tail_bytes == 4'(bytes)) begin
+        fcs_ok = ~crc_tail[bytes] == dec_fcs_q;
+      end
+    end
+  end
+
+  // beat assembly
+  always_comb begin
+    emit = 1'b0;
+    emit_eop = 1'b0;
+    emit_data = dec_word_q;
+    emit_bytes = 4'd8;
+    emit_err = dec_err_q;
+    emit_total = dec_total_q;
+    if (dec_data_q && !next_ends_short) begin
+      emit = 1'b1;
+    end else if (dec_cut_q) begin
+      emit = 1'b1;
+      emit_eop = 1'b1;
+    end else if (dec_end_q) begin
+      emit = 1'b1;
+      emit_eop = 1'b1;
+      if (dec_empty_q) begin
+        emit_data  = '0;
+        emit_bytes = 4'd1;
+      end else begin
+        emit_data  = tail_word;
+        emit_bytes = tail_bytes;
+        if (dec_err_q == RX_OK && !fcs_ok) begin
+          emit_err = RX_FCS;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dec_data_q && next_ends_short) begin
+      held <= dec_word_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat_count <= '0;
+      crc <= '1;
+    end else if (emit && emit_eop) begin
+      beat_count <= '0;
+      crc <= '1;
+    end else if (emit) begin
+      beat_count <= beat_count + 1'b1;
+      crc <= crc_full;
+    end
+  end
+
+  // receive stream
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rx.valid <= 1'b0;
+      rx.sop   <= 1'b0;
+      rx.eop   <= 1'b0;
+      cnt_ev   <= '0;
+    end else begin
+      rx.valid <= emit;
+      rx.sop   <= emit && beat_count == '0;
+      rx.eop   <= emit && emit_eop;
+      cnt_ev   <= '0;
+      if (emit && emit_eop) begin
+        case (emit_err)
+          RX_OK: begin
+            cnt_ev.inc[CNT_RX_FRAMES] <= 1'b1;
+            cnt_ev.rx_bytes <= emit_total;
+          end
+          RX_FCS: cnt_ev.inc[CNT_RX_FCS_ERR] <= 1'b1;
+          RX_RUNT: cnt_ev.inc[CNT_RX_RUNT] <= 1'b1;
+          RX_OVERSIZE: cnt_ev.inc[CNT_RX_OVERSIZE] <= 1'b1;
+          RX_CODE: cnt_ev.inc[CNT_RX_CODE_ERR] <= 1'b1;
+          default: cnt_ev.inc[CNT_RX_PREAMBLE] <= 1'b1;
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rx.data <= emit_data;
+    rx.keep <= emit_eop ? keep_of(emit_bytes) : 8'hFF;
+    rx.status.err <= emit_eop ? emit_err : RX_OK;
+    rx.status.length <= LEN_W'({beat_count, 3'b000}) + LEN_W'(emit_bytes);
+  end
+
+  assign rx.host = '0;
+
+  // ingress timestamp
+  always_ff @(posedge clk) begin
+    if (stamp_pending) begin
+      rx.ts <= stamp_time;
+    end
+  end
+
+  // link fault
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      local_fault  <= 1'b0;
+      remote_fault <= 1'b0;
+      fault_timer  <= '0;
+    end else if (in_local_fault) begin
+      local_fault  <= 1'b1;
+      remote_fault <= 1'b0;
+      fault_timer  <= '0;
+    end else if (in_remote_fault) begin
+      local_fault  <= 1'b0;
+      remote_fault <= 1'b1;
+      fault_timer  <= '0;
+    end else if (local_fault || remote_fault) begin
+      fault_timer <= fault_timer + 1'b1;
+      if (fault_timer == '1) begin
+        local_fault  <= 1'b0;
+        remote_fault <= 1'b0;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,493 @@
+module nt_mac_tx
+  import nt_pkg::*;
+  import nt_mm_pkg::*;
+  import nt_mac_pkg::*;
+(
+    input  logic                    clk,
+    input  logic                    rst_n,
+           nt_stream_if.sink        tx,
+    input  ptp_time_t               stamp_time,
+    input  logic                    tx_enable,
+    input  logic                    local_fault,
+    input  logic                    remote_fault,
+    input  logic                    hold,
+    input  tx_pace_t                pace_in,
+    output tx_pace_t                pace_out,
+    output logic                    busy,
+    output logic                    start_request,
+    output logic             [63:0] line_txd,
+    output logic             [ 7:0] line_txc,
+    output logic                    on_line,
+    output logic                    ts_valid,
+    output logic             [ 7:0] ts_tag,
+    output ptp_time_t               ts,
+    output port_cnt_ev_t            cnt_ev
+);
+
+  localparam int COUNT_W = LEN_W + 1;
+
+  typedef enum logic [1:0] {
+    GEN_IDLE,
+    GEN_DATA,
+    GEN_PAD,
+    GEN_DISCARD
+  } gen_state_e;
+
+  typedef enum logic [1:0] {
+    SLOT_IDLE,
+    SLOT_PREAMBLE,
+    SLOT_DATA,
+    SLOT_ERROR
+  } slot_kind_e;
+
+  // slot generator
+  gen_state_e                   state;
+  logic                         frame_half;
+  logic       [    COUNT_W-1:0] byte_count;
+  logic       [    COUNT_W-1:0] frame_bytes;
+  logic       [            3:0] beat_bytes;
+  logic       [           63:0] beat_data;
+  logic                         starting;
+  logic                         frame_end;
+  logic                         error_end;
+  logic       [            4:0] end_offset;
+  logic       [            1:0] end_rest;
+  logic       [            2:0] next_start;
+  logic       [            1:0] next_deficit;
+  logic       [            1:0] wait_cycles;
+  logic                         start_half;
+  logic       [            1:0] deficit;
+
+  slot_kind_e                   gen_kind;
+  logic       [           63:0] gen_data;
+  logic       [            3:0] gen_bytes;
+  logic                         gen_last;
+
+  // slot pipeline
+  slot_kind_e                   slot0_kind;
+  logic       [           63:0] slot0_data;
+  logic       [            3:0] slot0_bytes;
+  logic                         slot0_last;
+  logic                         slot0_half;
+  logic                         slot0_stamp;
+  logic       [            7:0] slot0_tag;
+
+  slot_kind_e                   slot1_kind;
+  logic       [           63:0] slot1_data;
+  logic       [            3:0] slot1_bytes;
+  logic                         slot1_last;
+  logic                         slot1_half;
+  logic                         slot1_stamp;
+  logic       [            7:0] slot1_tag;
+  logic       [           31:0] slot1_fcs;
+
+  logic       [           31:0] crc;
+  logic       [           31:0] crc_tail        [            1:8];
+  logic       [           31:0] fcs;
+
+  logic       [          127:0] tail_data;
+  logic       [           15:0] tail_ctrl;
+  logic       [           63:0] frame_word;
+  logic       [            7:0] frame_ctrl;
+  logic       [            1:0] frame_halves;
+  logic                         spill_pending;
+  logic       [           63:0] spill_data;
+  logic       [            7:0] spill_ctrl;
+  logic                         spill_high;
+
+  logic       [           63:0] slot2_word;
+  logic       [            7:0] slot2_ctrl;
+  logic       [            1:0] slot2_halves;
+  logic                         slot2_preamble;
+  logic                         slot2_half;
+  logic                         slot2_stamp;
+  logic       [            7:0] slot2_tag;
+
+  logic                         line_half;
+  logic                         shift_half;
+  logic       [           31:0] prev_high_word;
+  logic       [            3:0] prev_high_ctrl;
+  logic                         prev_high_frame;
+  logic       [STAMP_LATENCY:0] stamp_delay;
+  logic       [            7:0] stamp_tag       [STAMP_LATENCY+1];
+
+  function automatic logic [3:0] bytes_of(input logic [7:0] keep);
+    logic [3:0] count;
+    count = 4'd0;
+    for (int lane = 0; lane < 8; lane++) begin
+      if (keep[lane]) begin
+        count = 4'(lane + 1);
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic logic [63:0] mask_bytes(input logic [63:0] data, input logic [3:0] bytes);
+    logic [63:0] masked;
+    for (int lane = 0; lane < 8; lane++) begin
+      masked[8*lane+:8] = (4'(lane) < bytes) ? data[8*lane+:8] : 8'h00;
+    end
+    return masked;
+  endfunction
+
+  // frame start, express first
+  assign start_request = state == GEN_IDLE && wait_cycles == '0 && tx.valid && tx.sop
+      && tx_enable && !local_fault && !remote_fault;
+  assign starting = start_request && !hold;
+  assign busy = state == GEN_DATA || state == GEN_PAD;
+  assign tx.ready = state == GEN_DATA || state == GEN_DISCARD;
+
+  assign beat_bytes = tx.eop ? bytes_of(tx.keep) : 4'd8;
+  assign beat_data = mask_bytes(tx.data, beat_bytes);
+  assign frame_bytes = byte_count + COUNT_W'(beat_bytes);
+
+  // slot generator
+  always_comb begin
+    gen_kind  = SLOT_IDLE;
+    gen_data  = beat_data;
+    gen_bytes = 4'd8;
+    gen_last  = 1'b0;
+    frame_end = 1'b0;
+    error_end = 1'b0;
+    case (state)
+      GEN_IDLE: begin
+        if (starting) begin
+          gen_kind = SLOT_PREAMBLE;
+        end
+      end
+      GEN_DATA: begin
+        if (!tx.valid || tx.err) begin
+          gen_kind  = SLOT_ERROR;
+          error_end = 1'b1;
+        end else begin
+          gen_kind = SLOT_DATA;
+          if (tx.eop && frame_bytes >= COUNT_W'(MIN_PAYLOAD_BYTES)) begin
+            gen_bytes = beat_bytes;
+            gen_last  = 1'b1;
+            frame_end = 1'b1;
+          end else if (tx.eop && byte_count + COUNT_W'(WORD_BYTES) >= COUNT_W'(MIN_PAYLOAD_BYTES))
+          begin
+            gen_bytes = 4'(MIN_PAYLOAD_BYTES % WORD_BYTES);
+            gen_last  = 1'b1;
+            frame_end = 1'b1;
+          end
+        end
+      end
+      GEN_PAD: begin
+        gen_kind = SLOT_DATA;
+        gen_data = '0;
+        if (byte_count + COUNT_W'(WORD_BYTES) >= COUNT_W'(MIN_PAYLOAD_BYTES)) begin
+          gen_bytes = 4'(MIN_PAYLOAD_BYTES % WORD_BYTES);
+          gen_last  = 1'b1;
+          frame_end = 1'b1;
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= GEN_IDLE;
+      frame_half <= 1'b0;
+      byte_count <= '0;
+    end else begin
+      case (state)
+        GEN_IDLE: begin
+          if (starting) begin
+            state <= GEN_DATA;
+            frame_half <= start_half;
+            byte_count <= '0;
+          end
+        end
+        GEN_DATA: begin
+          if (error_end) begin
+            state <= (tx.valid && tx.eop) ? GEN_IDLE : GEN_DISCARD;
+          end else if (frame_end) begin
+            state <= GEN_IDLE;
+          end else begin
+            byte_count <= byte_count + COUNT_W'(WORD_BYTES);
+            if (tx.eop) begin
+              state <= GEN_PAD;
+            end
+          end
+        end
+        GEN_PAD: begin
+          byte_count <= byte_count + COUNT_W'(WORD_BYTES);
+          if (frame_end) begin
+            state <= GEN_IDLE;
+          end
+        end
+        default: begin
+          if (tx.valid && tx.eop) begin
+            state <= GEN_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Deficit idle count. The terminate position is known in the cycle the last slot is made, so
+  // the next start (cycle and half) is fixed there and handed to the other MAC of the port too.
+  // The deficit is kept modulo 4, which is the same as taking 4 off when the gap is stretched.
+  assign end_offset = {2'b00, frame_half, 2'b00} + (error_end ? 5'd1 : 5'(gen_bytes) + 5'd4);
+  assign end_rest = end_offset[1:0];
+  assign next_deficit = deficit + end_rest;
+
+  // next start in units of four bytes: the gap rounds down while the deficit allows, else up
+  always_comb begin
+    if (end_rest == 2'd0 || 3'(deficit) + 3'(end_rest) <= 3'd3) begin
+      next_start = end_offset[4:2] + 3'(IFG_BYTES / 4);
+    end else begin
+      next_start = end_offset[4:2] + 3'(IFG_BYTES / 4) + 3'd1;
+    end
+  end
+
+  assign pace_out.load = frame_end || error_end;
+  assign pace_out.wait_cycles = next_start[2:1] - 2'd1;
+  assign pace_out.start_half = next_start[0];
+  assign pace_out.deficit = next_deficit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wait_cycles <= '0;
+      start_half <= 1'b0;
+      deficit <= '0;
+    end else if (pace_out.load) begin
+      wait_cycles <= pace_out.wait_cycles;
+      start_half <= pace_out.start_half;
+      deficit <= pace_out.deficit;
+    end else if (pace_in.load) begin
+      wait_cycles <= pace_in.wait_cycles;
+      start_half <= pace_in.start_half;
+      deficit <= pace_in.deficit;
+    end else if (wait_cycles != '0) begin
+      wait_cycles <= wait_cycles - 1'b1;
+    end else if (!starting) begin
+      start_half <= 1'b0;
+    end
+  end
+
+  // counters
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cnt_ev <= '0;
+    end else begin
+      cnt_ev <= '0;
+      if (frame_end) begin
+        cnt_ev.inc[CNT_TX_FRAMES] <= 1'b1;
+        cnt_ev.tx_bytes <= byte_count + COUNT_W'(gen_bytes) + COUNT_W'(FCS_BYTES);
+      end
+      if (error_end) begin
+        cnt_ev.inc[CNT_TX_UNDERRUN] <= 1'b1;
+      end
+    end
+  end
+
+  // slot 0
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot0_kind <= SLOT_IDLE;
+    end else begin
+      slot0_kind <= gen_kind;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    slot0_data  <= gen_data;
+    slot0_bytes <= gen_bytes;
+    slot0_last  <= gen_last;
+    slot0_half  <= start_half;
+    slot0_stamp <= tx.meta.edit.ts_request;
+    slot0_tag   <= tx.meta.edit.ts_tag;
+  end
+
+  // slot 1, FCS
+  for (genvar bytes = 1; bytes <= 8; bytes++) begin : g_crc
+    nt_crc32 #(
+        .BYTES(bytes)
+    ) u_crc (
+        .crc_in (crc),
+        .data   (slot0_data[8*bytes-1:0]),
+        .crc_out(crc_tail[bytes])
+    );
+  end
+
+  always_comb begin
+    fcs = ~crc_tail[8];
+    for (int bytes = 1; bytes < 8; bytes++) begin
+      if (slot0_bytes == 4'(bytes)) begin
+        fcs = ~crc_tail[bytes];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      crc <= '1;
+    end else if (slot0_kind == SLOT_PREAMBLE) begin
+      crc <= '1;
+    end else if (slot0_kind == SLOT_DATA && !slot0_last) begin
+      crc <= crc_tail[8];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot1_kind <= SLOT_IDLE;
+    end else begin
+      slot1_kind <= slot0_kind;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    slot1_data  <= slot0_data;
+    slot1_bytes <= slot0_bytes;
+    slot1_last  <= slot0_last;
+    slot1_half  <= slot0_half;
+    slot1_stamp <= slot0_stamp;
+    slot1_tag   <= slot0_tag;
+    slot1_fcs   <= fcs;
+  end
+
+  // slot 2, FCS and terminate placed after the last byte
+  always_comb begin
+    tail_data = {{8{CHAR_IDLE}}, {8{CHAR_IDLE}}};
+    tail_ctrl = '1;
+    for (int index = 0; index < 16; index++) begin
+      if (index < 32'(slot1_bytes)) begin
+        tail_data[8*index+:8] = (index < 8) ? slot1_data[8*(index%8)+:8] : 8'h00;
+        tail_ctrl[index] = 1'b0;
+      end else if (index < 32'(slot1_bytes) + FCS_BYTES) begin
+        tail_data[8*index+:8] = slot1_fcs[8*((index-32'(slot1_bytes))%4)+:8];
+        tail_ctrl[index] = 1'b0;
+      end else if (index == 32'(slot1_bytes) + FCS_BYTES) begin
+        tail_data[8*index+:8] = CHAR_TERMINATE;
+      end
+    end
+  end
+
+  always_comb begin
+    frame_word   = IDLE_WORD;
+    frame_ctrl   = '1;
+    frame_halves = 2'b00;
+    case (slot1_kind)
+      SLOT_PREAMBLE: begin
+        frame_word   = PREAMBLE_WORD;
+        frame_ctrl   = 8'h01;
+        frame_halves = 2'b11;
+      end
+      SLOT_DATA: begin
+        frame_halves = 2'b11;
+        if (slot1_last) begin
+          frame_word = tail_data[63:0];
+          frame_ctrl = tail_ctrl[7:0];
+        end else begin
+          frame_word = slot1_data;
+          frame_ctrl = '0;
+        end
+      end
+      SLOT_ERROR: begin
+        frame_word   = {{6{CHAR_IDLE}}, CHAR_TERMINATE, CHAR_ERROR};
+        frame_halves = 2'b01;
+      end
+      default: begin
+        if (spill_pending) begin
+          frame_word   = spill_data;
+          frame_ctrl   = spill_ctrl;
+          frame_halves = {spill_high, 1'b1};
+        end else if (local_fault) begin
+          frame_word = REMOTE_FAULT_WORD;
+          frame_ctrl = REMOTE_FAULT_CTRL;
+        end
+      end
+    endcase
+  end
+
+  // the generator leaves the slot after a last slot of four or more bytes free for the spill
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      spill_pending <= 1'b0;
+    end else begin
+      spill_pending <= slot1_kind == SLOT_DATA && slot1_last && slot1_bytes >= 4'd4;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    spill_data <= tail_data[127:64];
+    spill_ctrl <= tail_ctrl[15:8];
+    spill_high <= slot1_bytes == 4'd8;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot2_halves <= '0;
+      slot2_preamble <= 1'b0;
+      slot2_word <= IDLE_WORD;
+      slot2_ctrl <= '1;
+    end else begin
+      slot2_halves <= frame_halves;
+      slot2_preamble <= slot1_kind == SLOT_PREAMBLE;
+      slot2_word <= frame_word;
+      slot2_ctrl <= frame_ctrl;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    slot2_half  <= slot1_half;
+    slot2_stamp <= slot1_stamp;
+    slot2_tag   <= slot1_tag;
+  end
+
+  // line, frames starting in lane 4 are shifted by half a word
+  assign shift_half = slot2_preamble ? slot2_half : line_half;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      line_half <= 1'b0;
+      prev_high_word <= IDLE_WORD[31:0];
+      prev_high_ctrl <= '1;
+      prev_high_frame <= 1'b0;
+      line_txd <= IDLE_WORD;
+      line_txc <= '1;
+      on_line <= 1'b0;
+    end else begin
+      line_half <= shift_half;
+      prev_high_word <= slot2_word[63:32];
+      prev_high_ctrl <= slot2_ctrl[7:4];
+      prev_high_frame <= slot2_halves[1];
+      if (shift_half) begin
+        line_txd <= {slot2_word[31:0], prev_high_word};
+        line_txc <= {slot2_ctrl[3:0], prev_high_ctrl};
+        on_line  <= slot2_halves[0] || prev_high_frame;
+      end else begin
+        line_txd <= slot2_word;
+        line_txc <= slot2_ctrl;
+        on_line  <= |slot2_halves;
+      end
+    end
+  end
+
+  // egress timestamp, taken when the start character is on the line
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stamp_delay <= '0;
+      ts_valid <= 1'b0;
+    end else begin
+      stamp_delay <= {stamp_delay[STAMP_LATENCY-1:0], slot2_preamble && slot2_stamp};
+      ts_valid <= stamp_delay[STAMP_LATENCY];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stamp_tag[0] <= slot2_tag;
+    for (int stage = 1; stage <= STAMP_LATENCY; stage++) begin
+      stamp_tag[stage] <= stamp_tag[stage-1];
+    end
+    if (stamp_delay[STAMP_LATENCY]) begin
+      ts <= stamp_time;
+      ts_tag <= stamp_tag[STAMP_LATENCY];
+    end
+  end
+
+endmodule
