@@ -117,7 +117,7 @@ Until initialization ends, 25GMII receive ignores the line up to the first start
 Clock and time
 ==============
 
-The PTP time is 48 bits of seconds and 32 bits of nanoseconds, plus a 32-bit fraction of a nanosecond that is not visible in timestamps. In the first cycle after reset the time is zero. Each later cycle adds the increment ``TIME_INC_NS + TIME_INC_FRAC / 2^32`` nanoseconds; its reset value is 2.56 ns (``TIME_INC_NS`` 2, ``TIME_INC_FRAC`` ``0x8F5C28F6``). The nanoseconds wrap at 10^9 into the seconds. Every timestamp is the time of the cycle named with it. A set loads seconds and nanoseconds and clears the fraction; an adjustment adds a signed nanosecond offset. Both take effect in the second cycle after the write of ``TIME_CMD``, atomically.
+The PTP time is 48 bits of seconds and 32 bits of nanoseconds, plus a 32-bit fraction of a nanosecond that is not visible in timestamps. In the first cycle after reset the time is zero. Each later cycle adds the increment ``TIME_INC_NS + TIME_INC_FRAC / 2^32`` nanoseconds; its reset value is 2.56 ns (``TIME_INC_NS`` 2, ``TIME_INC_FRAC`` ``0x8F5C28F6``). The nanoseconds wrap at 10^9 into the seconds. Every timestamp is the time of the cycle named with it. A set loads seconds and nanoseconds and clears the fraction; an adjustment adds a signed nanosecond offset. Both take effect in the second cycle after the write of ``TIME_CMD``, atomically. A new increment is used from the third cycle after its write. ``TIME_SET_NS`` must be below 10^9 and the magnitude of ``TIME_ADJUST_NS`` below 10^9; other values give an undefined time.
 
 25GMII receive
 ==============
@@ -136,7 +136,7 @@ A frame is discarded and counted once, by the first rule that applies in this or
      - a preamble byte is not ``0x55`` or the SFD is not ``0xD5``
      - ``RX_PREAMBLE``
    * - 2
-     - an error character (``0xFE``) or any other control character before the terminate, or a start without a terminate
+     - an error character (``0xFE``) or any other control character before the terminate, or a start without a terminate (that start does not begin a frame)
      - ``RX_CODE_ERR``
    * - 3
      - length over the port's ``MAX_FRAME``
@@ -148,16 +148,16 @@ A frame is discarded and counted once, by the first rule that applies in this or
      - FCS mismatch
      - ``RX_FCS_ERR``
 
-A runt is discarded inside its receive channel and never reaches the classification pipeline or the buffer. Every other frame, good or bad, is passed to the pipeline, which drops the bad ones, so a channel's frames are decided in order. A good frame is counted in ``RX_FRAMES`` and ``RX_BYTES`` (destination address to FCS). A frame that is oversize stops being stored when it passes ``MAX_FRAME``. A port with ``PORT_CTRL.RX_ENABLE`` clear receives nothing and counts nothing.
+A runt is discarded inside its receive channel and never reaches the classification pipeline or the buffer. Every other frame, good or bad, is passed to the pipeline, which drops the bad ones, so a channel's frames are decided in order. A good frame is counted in ``RX_FRAMES`` and ``RX_BYTES`` (destination address to FCS). A frame that is oversize stops being stored and checked when it passes ``MAX_FRAME``, so a later error character in it is not seen. A port with ``PORT_CTRL.RX_ENABLE`` clear receives nothing and counts nothing.
 
 The ingress timestamp of a frame is the time of the cycle in which its start character is on ``gmii_rxd``, plus ``RX_TS_OFFSET``.
 
-Link fault signalling follows the reconciliation sublayer. Receiving the local fault ordered set (``0x9C`` control in lane 0 or 4, then ``0x00 0x00 0x01``) makes transmit send remote fault ordered sets in place of idle and frames. Receiving remote fault makes transmit send idle in place of frames. Either state ends after 128 cycles without a fault ordered set. While either is present, frames reaching the head of the port's queues are discarded and counted in ``DROP_LINK``, and ``PORT_STATUS`` bit 0 is set.
+Link fault signalling follows the reconciliation sublayer. Receiving the local fault ordered set (``0x9C`` control in lane 0 or 4, then ``0x00 0x00 0x01``) makes transmit send remote fault ordered sets in place of idle and frames. Receiving remote fault makes transmit send idle in place of frames. The state follows the last fault ordered set received and ends 128 cycles after it. A frame already on the line when a fault begins is sent to its end, and no frame starts while the fault lasts. While either is present, frames reaching the head of the port's queues are discarded and counted in ``DROP_LINK``, and ``PORT_STATUS`` bit 0 is set.
 
 25GMII transmit
 ===============
 
-Transmit sends the start character in lane 0 or lane 4, six preamble bytes and the SFD, the frame after editing, padding to 60 bytes where an edit made it shorter, the FCS and the terminate character. The idle gap uses a deficit idle count, so every gap is between 9 and 15 bytes and the average over any run of frames is exactly 12 bytes. Transmit therefore keeps up with a receiver at full rate for every frame length. The egress timestamp is the time of the cycle in which the start character is on ``gmii_txd``, plus ``TX_TS_OFFSET``.
+Transmit sends the start character in lane 0 or lane 4, six preamble bytes and the SFD, the frame after editing, padding to 60 bytes where an edit made it shorter, the FCS and the terminate character. The idle gap uses a deficit idle count, so every gap, counted from the terminate character to the start character, is between 9 and 15 bytes and the average over any run of frames is exactly 12 bytes. Transmit therefore keeps up with a receiver at full rate for every frame length. The egress timestamp is the time of the cycle in which the start character is on ``gmii_txd``, plus ``TX_TS_OFFSET``.
 
 A frame whose data is not ready in time (an underrun) is ended with an error character in place of the rest of its data and its FCS, counted in ``TX_UNDERRUN``, and not counted in ``TX_FRAMES``. The specification requires that an underrun never occurs while the buffer manager meets its bank budgets. ``TX_FRAMES`` and ``TX_BYTES`` count the frames sent whole, with their transmitted length. A port with ``PORT_CTRL.TX_ENABLE`` clear sends idle and leaves its queues to fill; frames are then dropped by admission.
 
@@ -213,7 +213,7 @@ The host is internal port 8. Frames cross the two AXI4-Stream ports with a prefi
      -
      - ignored
 
-A host frame is 60 to ``MAX_FRAME - 4`` bytes of port 8 after its prefix. A shorter one is discarded and counted in ``RX_RUNT`` of port 8, a longer one in ``RX_OVERSIZE``. A frame with a directed mask goes to those ports, limited to the ports that exist, without VLAN rules, learning or table lookup, and leaves every port as the host wrote it. Its class is the one in the prefix or, without it, the class of its priority. A frame without a directed mask is forwarded as though received on port 8.
+A host frame is 60 to ``MAX_FRAME - 4`` bytes of port 8 after its prefix. A shorter one, or a transfer whose ``tlast`` comes within the prefix, is discarded and counted in ``RX_RUNT`` of port 8, and a longer one in ``RX_OVERSIZE``. The ingress timestamp of a host frame is the time of the cycle in which its first word after the prefix is accepted. A frame with a directed mask goes to those ports, limited to the ports that exist, without VLAN rules, learning or table lookup, and leaves every port as the host wrote it. Its class is the one in the prefix or, without it, the class of its priority. A frame without a directed mask is forwarded as though received on port 8.
 
 ``s_axis_tready`` is low while the host channel cannot take a word, and during reset and initialization. The host's egress queues hold frames while ``m_axis_tready`` is low; only the admission thresholds drop frames toward the host. An egress timestamp request is answered, when the frame starts on each port it leaves, by an entry in the transmit timestamp FIFO (``TXTS_*`` registers) holding the tag, the port and the egress timestamp.
 

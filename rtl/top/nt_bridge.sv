@@ -216,6 +216,7 @@ module nt_bridge
       .m_axis_tkeep (m_axis_tkeep),
       .m_axis_tlast (m_axis_tlast),
       .time_in      (time_now.sink),
+      .cfg          (cfg.port[HOST_PORT]),
       .rx           (rx_channel[HOST_CHANNEL].source),
       .tx           (tx_channel[HOST_CHANNEL].sink),
       .cnt_ev       (mac_cnt_ev[HOST_PORT])

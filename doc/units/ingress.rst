@@ -1,0 +1,177 @@
+=====================
+Ingress and host port
+=====================
+
+The ingress block, ``nt_ingress``, turns each receive channel into requests for the classification pipeline. Every channel has its own parser, request builder and two-entry request queue, and one 8-bit cycle counter serves all channels. The host port, ``nt_host_port``, joins the two AXI4-Stream ports to the host receive channel and the host transmit stream.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Work
+   * - ``nt_ingress``
+     - one parser, request builder and request queue a channel, arrival counter
+   * - ``nt_parser``
+     - header parse of one channel as its beats arrive
+   * - ``nt_parser_capture``
+     - one header field of up to eight bytes, taken from the beat stream by byte offset
+   * - ``nt_host_port``
+     - prefix removal and receive timing from ``s_axis``, prefix insertion toward ``m_axis``, port 8 counters
+
+Parser
+======
+
+The parser sees the channel's beats, eight bytes a cycle, and keeps the previous beat. The two form a 16-byte window that covers the current beat and the one before it. It parses the frame as it arrives and never holds a beat back.
+
+Layer 2 sits at fixed offsets and is decoded from beats 0 to 3 by a small state machine. It takes the addresses, up to two tags and an R-TAG, and finds the ethertype and the offset of the layer 3 header (14, 18, 20, 22, 24 or 28 bytes). Every header after that starts at an offset known only at run time. Such a header is read by capture units, each of which holds the offset of one field of up to eight bytes. A unit is armed with the field's offset and length by the decision that finds the header, and it takes the field in the beat that holds the field's last byte, from the window. Five units read the IP header and a sixth, the cursor, walks the headers behind it one at a time: IPv6 extension headers, UDP, the PTP header and the end of the PTP header.
+
+The decision that arms a header is made in the beat that holds the field it depends on, and every header after layer 2 is at least eight bytes long. The next header therefore never starts before the current beat, and each of its fields is armed before its last byte arrives. A field is taken in exactly the beat that holds its last byte, and the values that feed a decision in that beat come straight from the window. The first IPv4 unit (bytes 0 to 7) always fires a beat before the second (bytes 8 to 15), which reads the IHL and fragment offset from registers. Every parse result is thus in registers at the end of the eop beat and is read in the next cycle.
+
+The longest path runs from a capture unit's lane select through the cursor's next offset (an extension header length added to the current offset, then the field's last byte) to the unit's last-beat register.
+
+Parse record
+------------
+
+Addresses and multibyte fields are in network order, so the first byte on the wire is in the top bits. IPv4 addresses sit in bits 31:0 of ``ip_src`` and ``ip_dst`` with the upper bits zero. A field not listed as always valid holds only when the flag beside it is set and ``truncated`` is clear.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``da``, ``sa``, ``link_local``
+     - destination and source address; ``link_local`` is set for ``01-80-C2-00-00-00`` to ``01-80-C2-00-00-0F``
+   * - ``tag_count``
+     - number of tags parsed, 0 to 2
+   * - ``ctag``
+     - the first ethertype after the source address is ``0x8100``; this is the only tag that counts as a VLAN tag for forwarding
+   * - ``stag``
+     - the first ethertype after the source address is ``0x88A8``
+   * - ``pcp``, ``dei``, ``vid``
+     - fields of the outer tag, C or S (``tag_count`` of 1 or more)
+   * - ``inner_vid``
+     - VID of the second tag (``tag_count`` of 2)
+   * - ``rtag``, ``rtag_seq``
+     - an R-TAG (``0xF1C1``) follows the tags, with its sequence number
+   * - ``ethertype``
+     - the ethertype after the tags and the R-TAG
+   * - ``ipv4``, ``ipv6``
+     - a valid IP header follows (version 4 with IHL of 5 or more, or version 6)
+   * - ``ip_src``, ``ip_dst``, ``dscp``
+     - IP addresses and DSCP
+   * - ``ip_proto``
+     - IPv4 protocol, or the IPv6 next header after the skipped extension headers
+   * - ``udp``, ``l4_sport``, ``l4_dport``
+     - a UDP header follows the IP header, with its ports
+   * - ``ecpri``
+     - ethertype ``0xAEFE``, or UDP destination port ``ECPRI_UDP_PORT``
+   * - ``ptp``
+     - ethertype ``0x88F7``, or UDP destination port 319 or 320
+   * - ``ptp_udp``
+     - PTP over UDP on IPv4 or IPv6
+   * - ``ptp_msg_type``, ``ptp_two_step``
+     - messageType, and bit 1 of the first flagField octet
+   * - ``ptp_offset``
+     - byte offset of the PTP header from the first byte of the destination address
+   * - ``ptp_trailer``
+     - PTP over UDP whose UDP length is the PTP messageLength plus 10, so the two octets after the message are the last two of the UDP payload
+   * - ``truncated``
+     - the frame ended before the last byte of a header field that the parser was waiting for; see below
+
+A frame with ``ctag`` set is tagged for forwarding and an S-tagged frame is untagged, whatever follows its S-tag. After either outer tag a second tag is parsed only when its ethertype is ``0x8100``. A third tag, or an S-tag in second place, is not parsed and shows as ``ethertype``. An R-TAG is recognized after zero, one or two tags. Layers after an R-TAG are parsed as after any ethertype.
+
+Headers and limits
+------------------
+
+IPv4 options are skipped by the IHL. A later IPv4 fragment (fragment offset not zero) is not parsed past the IP header. An IPv4 header of another version or with an IHL under 5 ends the parse, and ``ipv4`` stays clear.
+
+IPv6 hop-by-hop options (0), routing (43), fragment (44) and destination options (60) headers are skipped, up to four of them (``IPV6_EXT_LIMIT``). A header of another type ends the chain. A fifth extension header is not skipped, and ``ip_proto`` then holds its type with ``udp`` clear. A fragment header whose offset is not zero ends the parse, and ``ip_proto`` holds its next header. The length of an extension header is taken from its length field, eight bytes for a fragment header, so a header of any length is skipped.
+
+eCPRI over UDP is recognized by its destination port, ``ECPRI_UDP_PORT``, a parameter of ``nt_ingress`` and ``nt_parser`` with the default 44,798 (``0xAEFE``). No port is assigned to eCPRI, so a deployment sets the one its radio units use. PTP over UDP is recognized by destination port 319 or 320 only.
+
+A header is needed when the parser has identified it and reads a field from it. The needed bytes are the addresses and ethertypes of layer 2 with every recognized tag and R-TAG, the first 20 bytes of a valid IPv4 header, the 40 bytes of an IPv6 header, the first eight bytes of each skipped extension header, the eight bytes of a UDP header and the 34 bytes of the PTP common header. A frame that ends inside any of them is ``truncated``. IPv4 options are needed only when a UDP header follows them. Nothing after the recognized ethertype is needed for eCPRI.
+
+Request builder
+===============
+
+Cycle E below is the cycle of a channel's eop beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - sop beat
+     - the timestamp and the host header are registered
+   * - E
+     - the eop status is registered; the parser takes its last fields
+   * - E + 1
+     - the parse result, the status, the sop fields and the frame handle from the buffer are joined and written to the request queue, unless the status is ``RX_RUNT``
+   * - E + 2
+     - the request is on ``req`` when the queue held nothing older
+   * - until ``ready``
+     - the request stays at the head of the queue
+
+``arrival`` is the value of the cycle counter in cycle E + 2, the cycle the request is made. The counter is zero in the first cycle after reset. ``port`` is the channel number halved, or 8 for the host channel, and ``preemptable`` is set on odd channels. The queue holds two requests. It relies on the arbitration bound of the pipeline and never drops one, and a bound checker asserts that no request arrives while it is full.
+
+Host port
+=========
+
+From the host
+-------------
+
+``s_axis_tready`` is a register that follows ``init_done``, gated by ``rst_n``, so it is low in every reset cycle and until initialization ends. The channel has no back-pressure, so the port is otherwise always ready.
+
+The first two words of a transfer are the prefix. Word 0 gives the host header, which goes with the frame's ``sop`` beat, and word 1 is ignored. Every later word is a frame word and is passed to the host receive channel exactly 3 cycles after the cycle it is accepted. The frame's timestamp is ``time_in.now`` of the cycle in which its first frame word is accepted. The eop beat comes 3 cycles after ``tlast`` is accepted, with ``status.length`` the number of bytes passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frame bytes after the prefix
+     - Status
+     - Counter of port 8
+   * - none (``tlast`` on a prefix word)
+     - nothing passed to the channel
+     - ``RX_RUNT``
+   * - 1 to 59
+     - ``RX_RUNT`` on the eop beat
+     - ``RX_RUNT``
+   * - 60 to 1,996
+     - ``RX_OK``
+     - ``RX_FRAMES``, and ``RX_BYTES`` by the length plus 4
+   * - over 1,996
+     - ``RX_OVERSIZE``
+     - ``RX_OVERSIZE``
+
+The limit of 1,996 bytes is the reset value of ``MAX_FRAME`` less the FCS (``DEFAULT_MAX_FRAME - 4``), because the port has no configuration input. An oversize frame stops being passed at the word that takes it over the limit. That word is held and passed as the eop beat 3 cycles after ``tlast`` is accepted, and the words between are dropped. Counter events leave with the eop beat.
+
+Toward the host
+---------------
+
+The host transmit stream is a sink with ``meta`` on the ``sop`` beat. When a ``sop`` beat is offered, the port holds it (``ready`` low) while it sends the two prefix words built from ``meta``, then passes the frame words. An output register holds the word on ``m_axis``, and it loads whenever it is empty or ``m_axis_tready`` is high, so the stream's ``ready`` follows ``m_axis_tready`` combinationally in the frame phase. A word is held unchanged while ``m_axis_tvalid`` is high and ``m_axis_tready`` low. ``m_axis_tvalid`` is gated by ``rst_n`` as well. ``TX_FRAMES`` and ``TX_BYTES`` (length plus 4) count a frame when its last word is accepted by the host. The ``err`` flag of the stream is not carried to the host, since the port has no user sideband.
+
+Checkers
+========
+
+``nt_ingress_check`` is bound to ``nt_ingress``. It asserts the receive stream rules (``sop`` only between frames, full ``keep`` before ``eop`` and contiguous ``keep`` on it), the frame handle one cycle after every eop beat, the request build one cycle and the request two cycles after every eop beat that is not a runt, the ``arrival`` value, a request held unchanged until ``ready``, and a queue that never overflows. Its history is held in explicit registers because Verilator 5.052 mixed up the channels of ``$past`` inside a generate loop. ``nt_ingress_capture_check`` is bound to every capture unit and asserts that no field is armed after its last byte has passed. ``nt_ingress_parser_check`` is bound to every parser and asserts that the first two IP units never fire in one beat and that nothing is captured or armed outside the beats of a frame. ``nt_host_check`` is bound to ``nt_host_port`` and asserts the AXI4-Stream rules on both ports (data held while valid and not ready, ``tkeep`` full before the last word and contiguous on it), ``s_axis_tready`` low in reset and before initialization, the eop beat exactly 3 cycles after a frame's ``tlast``, and a transmit ``sop`` beat held with its ``meta`` until taken.
+
+Verification
+============
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Make target
+     - What it checks
+   * - parser
+     - ``make test-parser``
+     - every field of the parse record against scapy's dissection of 242 frames and 984 frames cut short at every length, each sent back to back, with random gaps, and with random gaps and resets inside frames
+   * - ingress
+     - ``make test-ingress``, ``make test-ingress_min``
+     - every request of 17 (or 9) channels with random frames, runts, gaps and arbiter picks, its exact cycle and ``arrival``, with a reset in mid-traffic
+   * - host
+     - ``make test-host``
+     - both host streams with random gaps on ``s_axis`` and random ``m_axis_tready``, prefix fields, receive timing, runts, oversize frames and the port 8 counters, a reset in mid-traffic and traffic waiting at the port from the first cycle after it
+
+The parser's frames come from ``dv/tests/cases/parser/gen_parser_frames.py``, which writes ``parser_frames.txt`` with the expected fields and ``parser_frames.pcap`` with the whole frames. The expected values are scapy's field values. The script reads the PTP two-step flag from the flag bits as they are on the wire, because scapy's names for the two flag octets are swapped.

@@ -1,0 +1,12 @@
+host_TOP = tb_nt_host_port
+host_FILES = -f $(RTL_DIR)/pkg/pkg.f $(RTL_DIR)/if/nt_time_if.sv $(RTL_DIR)/if/nt_rx_if.sv \
+  $(RTL_DIR)/if/nt_stream_if.sv $(RTL_DIR)/host/nt_host_port.sv \
+  $(RTL_DIR)/check/nt_host_check.sv $(RTL_DIR)/check/nt_host_bind.sv \
+  dv/unit/host/tb_nt_host_port.sv
+$(eval $(call unit_test,host))
+
+# the same bench under the second simulator
+host_poppy_TOP = $(host_TOP)
+host_poppy_FILES = $(host_FILES)
+host_poppy_SIM = poppy
+$(eval $(call unit_test,host_poppy))
