@@ -279,7 +279,7 @@ The buffer holds 65,536 cells of 32 bytes. A frame takes ``ceil(length / 32)`` c
 Egress scheduling
 =================
 
-Each port has eight class queues. The port's transmit MAC takes the highest class with a frame waiting whenever it is idle. A frame enqueued on an idle port starts on ``gmii_txd`` at most 15 cycles after its enqueue.
+Each port has eight class queues. The port picks its next frame from the highest class with a frame waiting when the frame ahead of it has been read whole from the buffer, so a frame of a higher class enqueued after that point waits for one frame. A frame enqueued on an idle port starts on ``gmii_txd`` at most 15 cycles after its enqueue. A port with ``TX_ENABLE`` clear holds its queues even during a link fault.
 
 Latency
 =======

@@ -5,36 +5,315 @@ module nt_egress
     localparam int NUM_BANKS = NUM_PORTS / 2,
     localparam int NUM_CHANNELS = 2 * NUM_PORTS + 1
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  cfg_t                        cfg,
-    nt_time_if.sink                     time_in,
-    nt_enq_if.sink                      enq,
-    output port_mask_t                  desc_avail,
-    nt_bank_rd_if.client                bank_rd,
-    nt_free_if.source                   free,
-    nt_credit_if.source                 credit,
-    nt_stream_bus_if.source             tx,
-    input  port_mask_t                  link_fault,
-    output port_cnt_ev_t [MAX_DEST-1:0] cnt_ev,
-    output logic                        clear_done
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  cfg_t                                  cfg,
+           nt_time_if.sink                        time_in,
+           nt_enq_if.sink                         enq,
+    output port_mask_t                            desc_avail,
+           nt_bank_rd_if.client                   bank_rd,
+           nt_free_if.source                      free,
+           nt_credit_if.source                    credit,
+           nt_stream_bus_if.source                tx,
+    input  port_mask_t                            link_fault,
+    output port_cnt_ev_t           [MAX_DEST-1:0] cnt_ev,
+    output logic                                  clear_done
 );
-  assign desc_avail = '1;
-  assign bank_rd.req_valid = '0;
-  assign bank_rd.req_cell = '0;
-  assign free.valid = '0;
-  assign free.cell_index = '0;
-  assign credit.valid = '0;
-  assign credit.port = '0;
-  assign credit.tclass = '0;
-  assign credit.cells = '0;
-  assign tx.valid = '0;
-  assign tx.data = '0;
-  assign tx.keep = '0;
-  assign tx.sop = '0;
-  assign tx.eop = '0;
-  assign tx.err = '0;
-  assign tx.meta = '0;
-  assign cnt_ev = '0;
-  assign clear_done = 1'b1;
+
+  localparam int HOST_CHANNEL = 2 * NUM_PORTS;
+  localparam int CELLS_PER_BANK = TOTAL_CELLS / NUM_BANKS;
+  localparam int KEY_W = 7;
+  localparam int READ_COUNT_W = 4;
+  localparam int WORD_INDEX_W = 9;
+
+  // cells held before sop: every first cell, the most the sop latency bound allows
+  localparam int START_CELLS = NUM_BANKS;
+
+  // the egress block reads only the per-port transmit fields and no time
+  ptp_time_t unused_time;
+  logic      unused_cfg;
+
+  assign unused_time = time_in.now;
+  assign unused_cfg = ^{cfg.fdb_learn_enable, cfg.aging_period, cfg.aging_enable, cfg.pool_cells,
+                        cfg.headroom_cells};
+
+  // per-destination scheduler handoff
+  logic    [    MAX_DEST-1:0][             1:0]            sched_load;
+  desc_t   [    MAX_DEST-1:0]                              sched_desc;
+  tclass_t [    MAX_DEST-1:0]                              sched_class;
+  logic    [    MAX_DEST-1:0]                              sched_discard;
+  logic    [    MAX_DEST-1:0]                              drop_link;
+
+  // per-channel reader signals
+  logic    [NUM_CHANNELS-1:0]                              want_frame;
+  logic    [NUM_CHANNELS-1:0]                              want_discard;
+  logic    [NUM_CHANNELS-1:0][   NUM_BANKS-1:0]            reader_req_valid;
+  cell_t   [NUM_CHANNELS-1:0][   NUM_BANKS-1:0]            reader_req_cell;
+  logic    [NUM_CHANNELS-1:0][   NUM_BANKS-1:0][KEY_W-1:0] reader_req_key;
+  logic    [NUM_CHANNELS-1:0][             3:0]            reader_req_copies;
+  logic    [NUM_CHANNELS-1:0][   NUM_BANKS-1:0]            reader_grant;
+  logic    [NUM_CHANNELS-1:0][   NUM_BANKS-1:0]            reader_rsp_hit;
+
+  // per-bank arbiter signals
+  logic    [   NUM_BANKS-1:0][NUM_CHANNELS-1:0]            bank_req_valid;
+  cell_t   [   NUM_BANKS-1:0][NUM_CHANNELS-1:0]            bank_req_cell;
+  logic    [   NUM_BANKS-1:0][NUM_CHANNELS-1:0][KEY_W-1:0] bank_req_key;
+  logic    [   NUM_BANKS-1:0][NUM_CHANNELS-1:0]            bank_grant;
+  logic    [   NUM_BANKS-1:0][NUM_CHANNELS-1:0]            bank_rsp_hit;
+  logic    [   NUM_BANKS-1:0]                              bank_clear_done;
+  logic    [   NUM_BANKS-1:0]                              bank_valid;
+  cell_t   [   NUM_BANKS-1:0]                              bank_cell;
+  logic    [   NUM_BANKS-1:0]                              free_valid;
+  cell_t   [   NUM_BANKS-1:0]                              free_cell;
+
+  for (genvar r = 0; r < NUM_CHANNELS; r++) begin : g_transpose
+    for (genvar b = 0; b < NUM_BANKS; b++) begin : g_link
+      assign bank_req_valid[b][r] = reader_req_valid[r][b];
+      assign bank_req_cell[b][r]  = reader_req_cell[r][b];
+      assign bank_req_key[b][r]   = reader_req_key[r][b];
+      assign reader_grant[r][b]   = bank_grant[b][r];
+      assign reader_rsp_hit[r][b] = bank_rsp_hit[b][r];
+    end
+  end
+
+  // queues and schedulers
+  for (genvar q = 0; q < MAX_DEST; q++) begin : g_dest
+    if (q < NUM_PORTS || q == HOST_PORT) begin : g_used
+      logic    [NUM_CLASSES-1:0] class_ready;
+      logic                      pop_valid;
+      tclass_t                   pop_class;
+      desc_t                     pop_desc;
+      logic    [            1:0] dest_want_frame;
+      logic    [            1:0] dest_want_discard;
+
+      if (q == HOST_PORT) begin : g_host
+        assign dest_want_frame   = {1'b0, want_frame[HOST_CHANNEL]};
+        assign dest_want_discard = {1'b0, want_discard[HOST_CHANNEL]};
+      end else begin : g_port
+        assign dest_want_frame   = want_frame[2*q+:2];
+        assign dest_want_discard = want_discard[2*q+:2];
+      end
+
+      nt_egress_queue u_queue (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .enq_valid  (enq.valid && enq.dest[q]),
+          .enq_class  (enq.tclass[q]),
+          .enq_desc   (enq.desc),
+          .desc_avail (desc_avail[q]),
+          .class_ready(class_ready),
+          .pop_valid  (pop_valid),
+          .pop_class  (pop_class),
+          .pop_desc   (pop_desc)
+      );
+
+      nt_sched #(
+          .HAS_PREEMPTABLE(q != HOST_PORT)
+      ) u_sched (
+          .clk                (clk),
+          .rst_n              (rst_n),
+          .tx_enable          (cfg.port[q].tx_enable),
+          .preemptable_classes(cfg.port[q].preemptable_classes),
+          .link_fault         (link_fault[q]),
+          .class_ready        (class_ready),
+          .pop_valid          (pop_valid),
+          .pop_class          (pop_class),
+          .pop_desc           (pop_desc),
+          .want_frame         (dest_want_frame),
+          .want_discard       (dest_want_discard),
+          .load               (sched_load[q]),
+          .load_desc          (sched_desc[q]),
+          .load_class         (sched_class[q]),
+          .load_discard       (sched_discard[q]),
+          .drop_link          (drop_link[q])
+      );
+    end else begin : g_absent
+      logic unused_link_fault;
+
+      assign unused_link_fault = link_fault[q];
+      assign desc_avail[q] = 1'b0;
+      assign sched_load[q] = '0;
+      assign sched_desc[q] = '0;
+      assign sched_class[q] = '0;
+      assign sched_discard[q] = 1'b0;
+      assign drop_link[q] = 1'b0;
+    end
+  end
+
+  // readers and editors
+  logic     [NUM_CHANNELS-1:0]                    credit_valid;
+  logic     [NUM_CHANNELS-1:0][       PORT_W-1:0] credit_port;
+  tclass_t  [NUM_CHANNELS-1:0]                    credit_class;
+  logic     [NUM_CHANNELS-1:0][FRAME_CELLS_W-1:0] credit_cells;
+  logic     [NUM_CHANNELS-1:0]                    tx_valid;
+  logic     [NUM_CHANNELS-1:0][             63:0] tx_data;
+  logic     [NUM_CHANNELS-1:0][              7:0] tx_keep;
+  logic     [NUM_CHANNELS-1:0]                    tx_sop;
+  logic     [NUM_CHANNELS-1:0]                    tx_eop;
+  logic     [NUM_CHANNELS-1:0]                    tx_err;
+  tx_meta_t [NUM_CHANNELS-1:0]                    tx_meta;
+
+  for (genvar r = 0; r < NUM_CHANNELS; r++) begin : g_channel
+    localparam int DEST = (r == HOST_CHANNEL) ? HOST_PORT : r / 2;
+    localparam int KIND = (r == HOST_CHANNEL) ? 0 : r % 2;
+
+    logic                          frame_valid;
+    logic      [        LEN_W-1:0] frame_length;
+    logic      [       PORT_W-1:0] frame_src_port;
+    ptp_time_t                     frame_ts;
+    edit_t                         frame_edit;
+    logic                          start_ok;
+    logic      [ WORD_INDEX_W-1:0] word_index;
+    logic      [             63:0] word_lo;
+    logic      [             31:0] word_hi;
+    logic                          word_lo_present;
+    logic                          word_hi_present;
+    logic                          in_frame;
+    logic                          held;
+    logic      [FRAME_CELLS_W-1:0] cells_consumed;
+    logic                          frame_done;
+
+    nt_egress_reader #(
+        .NUM_BANKS  (NUM_BANKS),
+        .START_CELLS(START_CELLS),
+        .PREEMPTABLE(KIND == 1),
+        .KEY_W      (KEY_W)
+    ) u_reader (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .load           (sched_load[DEST][KIND]),
+        .load_desc      (sched_desc[DEST]),
+        .load_class     (sched_class[DEST]),
+        .load_discard   (sched_discard[DEST]),
+        .want_frame     (want_frame[r]),
+        .want_discard   (want_discard[r]),
+        .req_valid      (reader_req_valid[r]),
+        .req_cell       (reader_req_cell[r]),
+        .req_key        (reader_req_key[r]),
+        .req_copies     (reader_req_copies[r]),
+        .grant          (reader_grant[r]),
+        .rsp_hit        (reader_rsp_hit[r]),
+        .rsp_data       (bank_rd.rsp_data),
+        .rsp_link       (bank_rd.rsp_link),
+        .credit_valid   (credit_valid[r]),
+        .credit_class   (credit_class[r]),
+        .credit_cells   (credit_cells[r]),
+        .frame_valid    (frame_valid),
+        .frame_length   (frame_length),
+        .frame_src_port (frame_src_port),
+        .frame_ts       (frame_ts),
+        .frame_edit     (frame_edit),
+        .start_ok       (start_ok),
+        .word_index     (word_index),
+        .word_lo        (word_lo),
+        .word_hi        (word_hi),
+        .word_lo_present(word_lo_present),
+        .word_hi_present(word_hi_present),
+        .in_frame       (in_frame),
+        .held           (held),
+        .out_free       (!tx_valid[r]),
+        .cells_consumed (cells_consumed),
+        .frame_done     (frame_done)
+    );
+
+    nt_egress_edit #(
+        .DEST_PORT(DEST)
+    ) u_edit (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .frame_valid    (frame_valid),
+        .frame_length   (frame_length),
+        .frame_src_port (frame_src_port),
+        .frame_ts       (frame_ts),
+        .frame_edit     (frame_edit),
+        .start_ok       (start_ok),
+        .word_index     (word_index),
+        .word_lo        (word_lo),
+        .word_hi        (word_hi),
+        .word_lo_present(word_lo_present),
+        .word_hi_present(word_hi_present),
+        .in_frame       (in_frame),
+        .held           (held),
+        .cells_consumed (cells_consumed),
+        .frame_done     (frame_done),
+        .tx_valid       (tx_valid[r]),
+        .tx_ready       (tx.ready[r]),
+        .tx_data        (tx_data[r]),
+        .tx_keep        (tx_keep[r]),
+        .tx_sop         (tx_sop[r]),
+        .tx_eop         (tx_eop[r]),
+        .tx_err         (tx_err[r]),
+        .tx_meta        (tx_meta[r])
+    );
+
+    assign credit_port[r] = PORT_W'(DEST);
+  end
+
+  assign tx.valid = tx_valid;
+  assign tx.data = tx_data;
+  assign tx.keep = tx_keep;
+  assign tx.sop = tx_sop;
+  assign tx.eop = tx_eop;
+  assign tx.err = tx_err;
+  assign tx.meta = tx_meta;
+
+  assign credit.valid = credit_valid;
+  assign credit.port = credit_port;
+  assign credit.tclass = credit_class;
+  assign credit.cells = credit_cells;
+
+  // bank read arbitration and read counts
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    logic [             3:0] bank_copies;
+    logic [READ_COUNT_W-1:0] bank_served;
+
+    nt_egress_bank_arb #(
+        .NUM_READERS(NUM_CHANNELS),
+        .KEY_W      (KEY_W),
+        .SERVED_W   (READ_COUNT_W)
+    ) u_arb (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .enable     (clear_done),
+        .req_valid  (bank_req_valid[b]),
+        .req_cell   (bank_req_cell[b]),
+        .req_key    (bank_req_key[b]),
+        .req_copies (reader_req_copies),
+        .grant      (bank_grant[b]),
+        .bank_valid (bank_valid[b]),
+        .bank_cell  (bank_cell[b]),
+        .bank_copies(bank_copies),
+        .bank_served(bank_served),
+        .rsp_hit    (bank_rsp_hit[b])
+    );
+
+    nt_egress_read_count #(
+        .CELLS_PER_BANK(CELLS_PER_BANK)
+    ) u_count (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .read_valid (bank_valid[b]),
+        .read_cell  (bank_cell[b]),
+        .read_copies(bank_copies),
+        .read_served(bank_served),
+        .free_valid (free_valid[b]),
+        .free_cell  (free_cell[b]),
+        .clear_done (bank_clear_done[b])
+    );
+  end
+
+  assign bank_rd.req_valid = bank_valid;
+  assign bank_rd.req_cell = bank_cell;
+  assign free.valid = free_valid;
+  assign free.cell_index = free_cell;
+  assign clear_done = &bank_clear_done;
+
+  // counter events
+  always_comb begin
+    cnt_ev = '0;
+    for (int q = 0; q < MAX_DEST; q++) begin
+      cnt_ev[q].inc[CNT_DROP_LINK] = drop_link[q];
+    end
+  end
+
 endmodule

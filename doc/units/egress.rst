@@ -1,0 +1,274 @@
+============
+Egress block
+============
+
+The egress block (``nt_egress``) holds the transmit queues of every destination, picks the next frame of each transmit MAC by strict priority, reads the frame's cells from the shared buffer, applies the VLAN edit and drives the transmit streams. It frees every cell once its last copy has read it and returns each copy's cells to admission as a credit. Destinations are the network ports and the host (port 8). A network port has two readers, one for its express MAC (channel ``2p``) and one for its preemptable MAC (channel ``2p + 1``), and the host has one (channel ``2 * NUM_PORTS``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Instances
+     - Work
+   * - ``nt_egress_queue``
+     - one a destination
+     - descriptor and link RAMs, eight class lists, descriptor free list
+   * - ``nt_egress_desc_free``
+     - one a queue
+     - never-used counter and a RAM FIFO of freed descriptor indices
+   * - ``nt_sched``
+     - one a destination
+     - strict priority for the express and preemptable readers, link fault discard
+   * - ``nt_egress_reader``
+     - one a channel
+     - bank read requests, cell ring, start threshold, credit
+   * - ``nt_egress_edit``
+     - one a channel
+     - VLAN push, pop and rewrite, beat sequencing, stream output register
+   * - ``nt_egress_bank_arb``
+     - one a bank
+     - urgency arbitration of the bank's read port, shared reads
+   * - ``nt_egress_read_count``
+     - one a bank
+     - multicast read counts, cell frees, post-reset clear
+
+Queues
+======
+
+A queue stores descriptors (``desc_t``) in a RAM of 2,048 entries and the link of each descriptor in a second RAM of the same depth. The eight class lists are linked lists through the link RAM, with the head, the tail and the count of every class in flops. An enqueue writes the descriptor at a free index and, when the class is not empty, writes that index into the link entry of the old tail. Every destination named in the enqueue mask takes its copy in the same cycle, so the block takes one enqueue a cycle on every port at once.
+
+A pop reads the descriptor and its link at the class head in the same cycle. The descriptor reaches the scheduler one cycle later, and the link becomes the new head in that cycle, so a class with two or more frames cannot be popped in the cycle after its pop. An enqueue and a pop of a class that holds one frame in the same cycle make the new frame the head directly, because its link entry is written in that very cycle. The popped index returns to the free list one cycle after the pop, once both RAMs have been read.
+
+The free list needs no RAM initialization. A counter hands out indices 0 to 2,047 once each, and afterwards indices come from a FIFO of freed indices in a 2,048-entry RAM. A two-entry stash in flops sits in front of the FIFO so that an index can be handed out in every cycle: a freed index goes straight to the stash while the RAM part is empty, and the stash is refilled from the RAM one read ahead. ``desc_avail[q]`` is high while the free count is four or more. The count is exact in every cycle, and the pipeline's enqueues still in flight when it falls fit in the remaining three.
+
+Scheduling
+==========
+
+The scheduler of a network port serves two readers. The express reader takes the highest non-empty class whose bit in ``PREEMPT_CLASSES`` is clear and the preemptable reader the highest whose bit is set. The host has only the express reader, which serves all eight classes. Class 7 is served first. A queue has one descriptor read port, so at most one reader of a destination is served a cycle, the express reader first.
+
+A reader asks for its next frame once it has read the frame it is sending whole, or at that frame's sop if the reads finish earlier, and at once when it holds no frame. The frame is therefore chosen while the frame before it still streams, and back-to-back frames leave with no gap of the block's own. A frame enqueued after that point waits for the frame taken, so a higher class that arrives during the last cells of a frame can be passed by one frame of a lower class. A higher class that is waiting when the reader's previous sop is offered is never passed.
+
+With ``TX_ENABLE`` clear the scheduler starts nothing, frames already handed over are sent, and the queues fill until admission refuses. While ``link_fault[q]`` is high, every frame popped for port q is marked for discard. The reader walks its cells with ordinary bank reads and drops the data, frees its cells, sends its credit and puts no beat on the stream. Each discard pulses ``DROP_LINK`` of port q through ``cnt_ev`` in the cycle its descriptor reaches the reader, at most one a port a cycle. The discard walk also needs ``TX_ENABLE``.
+
+Readers
+=======
+
+Cell k of a frame lies in bank ``(first_bank + k) mod NUM_BANKS``. The descriptor holds the first cell of every bank, and the link returned with each read names the same bank's next cell of the frame. A reader keeps, for every bank, the cell number and address of its next cell there. When a frame is handed over, the first cell of every bank is requested at once. A bank is asked again once its previous read has returned, so each reader has at most one read in flight a bank and up to ``NUM_BANKS`` in all. The frame length gives the cell count and the last cell.
+
+A reader holds its cells in a ring of five 32-byte slots: the cell being sent and up to four prefetched cells. A cell may be requested once it fits in the ring, counted from the cell being sent, whatever frame it belongs to, so the next frame's cells are fetched into the slots that the current frame frees. A slot is freed when the editor has taken the last word it needs from it. A read that serves a reader writes the response into the slot picked at grant time. Byte k of a cell is bits ``8k + 7`` to ``8k`` of the read data, so stream word w of a cell is bits ``64w + 63`` to ``64w``.
+
+The start threshold is the number of the frame's cells the reader holds before it raises sop. It is every first cell, or the whole frame if that is shorter:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Banks
+     - Start threshold
+     - Words held at sop
+   * - eight ports
+     - 4
+     - 4 cells
+     - 16
+   * - four ports
+     - 2
+     - 2 cells
+     - 8
+
+A larger threshold would break the sop latency bound, because any further cell needs a link that returns with a first cell. A frame that follows another fetches its first cells into the slots that the earlier frame frees, and the ring of five holds the earlier frame's last cell and the next frame's four.
+
+The reader counts the responses of its frame. With the last one it pulses ``credit`` with the destination port, the class and the frame's cell count, and it can take its next frame in the following cycle.
+
+Bank read arbitration
+=====================
+
+Each bank has one arbiter with one read a cycle. A reader's request for a bank carries an urgency key, and the arbiter grants the smallest key, the lower channel winning a tie:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request
+     - Key order
+   * - a cell of the frame being sent, its MAC taking beats
+     - first, fewest words ahead of the cell first, express before preemptable at equal words
+   * - any other cell (a frame not yet started, the next frame, a frame its MAC holds)
+     - next, express before preemptable
+   * - a cell of a frame being discarded
+     - last
+
+The words ahead of a cell are the frame's words still to be sent before the cell's first word. For readers that send one word a cycle this is the time left before the cell is needed, so the order is earliest deadline first. A request is urgent from the cycle its reader loads the sop beat, and it stops being urgent in any cycle after one in which the MAC held a loaded beat inside the frame. Every reader whose request names the winner's cell in that cycle is served by the same read. The grant is registered, the bank sees the read in the next cycle and the response two cycles later, and the editor can load the cell's first word in the cycle after that, 4 cycles after the grant.
+
+The worst wait of an urgent request is bounded as follows. The two MACs of a port take turns on the line, so at most ``NUM_PORTS + 1`` readers send at once (9 or 5), and a reader whose MAC holds it is not urgent. A reader has at most one request at a bank. Once served, it can ask the same bank again only after the response has returned, 4 cycles later, and then for a cell ``NUM_BANKS`` places further on, with at least 12 words ahead in the eight-port build and 7 in the four-port build. In the eight-port build a request that has waited 4 cycles has at most 11 words ahead, so every other sending reader passes it at most once and the wait is at most 8 cycles. In the four-port build a request with 8 words ahead is granted within 4 cycles, before any reader can come back, and a request with 15 words ahead can be passed at most twice by each of the 4 other sending readers. The slack of a request is set by the words ahead when it becomes urgent:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Request
+     - Words ahead
+     - Slack
+     - Worst wait
+   * - eight ports
+     - a cell entering the ring in steady state
+     - 15
+     - 11 cycles
+     - 8 cycles
+   * - eight ports
+     - the fifth cell, urgent at sop
+     - 16
+     - 12 cycles
+     - 8 cycles
+   * - four ports
+     - a cell entering the ring in steady state
+     - 15
+     - 11 cycles
+     - 8 cycles
+   * - four ports
+     - the third cell, urgent at sop
+     - 8
+     - 4 cycles
+     - 4 cycles
+   * - four ports
+     - a cell whose bank's previous cell was served at its last cycle
+     - 8
+     - 4 cycles
+     - 4 cycles
+
+The slack counts the cycles in which a grant still lets the editor load the cell's first word on time, less one. In the four-port build a cell needs the link of the cell two places before it, so a late cell can hand its lateness to the next cell of its bank. That cell then has 4 cycles of slack plus whatever the earlier cell had left, so the lateness never grows. The four-port case has no margin: five readers whose urgent requests meet at one bank in one cycle are served in exactly the 5 cycles allowed. The testbench measures the worst wait of an urgent request (``make test-egress``, ``make test-egress_4p``).
+
+Multicast read counts
+=====================
+
+A cell of a copy with ``copies`` equal to 1 is freed with its read response. For more copies, each bank has a count RAM of one 4-bit entry a cell (16,384 entries in the eight-port build, 32,768 in the four-port build) behind ``nt_ram_1r1w``. A read of such a cell reads the count in the cycle the bank sees the read, adds the number of readers the read served in the next cycle and writes the sum back, or zero when the sum equals ``copies``. That read frees the cell, and the free is pulsed with the read's response, so a cell is never freed before its data has left the bank. Two reads of one cell in consecutive cycles meet the RAM's old-data read, so the second takes the first one's sum from a forwarding register. A discarded copy's reads count like any others.
+
+After reset every count RAM is cleared, one entry a cycle. No bank read is granted until the clear ends, and ``clear_done`` rises after 16,384 cycles in the eight-port build and 32,768 in the four-port build, within the ``INIT_CYCLES`` figure of the interface reference.
+
+Editor
+======
+
+The editor of a reader for port q applies the frame's edit record. ``untagged[q]`` clear means the frame leaves tagged and ``tagged_in`` says whether it carries a C-tag at byte 12 now. Frames with ``no_edit`` set, and every frame toward the host, leave unchanged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``tagged_in``
+     - Leaves tagged
+     - Edit
+     - Length
+   * - 0
+     - 0
+     - none
+     - unchanged
+   * - 0
+     - 1
+     - push: ``81 00``, then ``pcp``, ``dei`` and ``vid`` inserted at byte 12
+     - plus 4
+   * - 1
+     - 1
+     - rewrite: bytes 12 to 15 replaced by the same tag
+     - unchanged
+   * - 1
+     - 0
+     - pop: bytes 12 to 15 removed
+     - minus 4
+
+Byte 14 of the tag is ``{pcp, dei, vid[11:8]}`` and byte 15 is ``vid[7:0]``. Output word 0 is stored word 0. From word 2 on, a push takes the upper half of stored word i - 1 and the lower half of stored word i, and a pop the upper half of word i and the lower half of word i + 1, so the editor reads two words of the ring a cycle and needs no buffer of its own. The stream carries the frame without FCS. ``meta`` on the sop beat holds the source port, the edited length, the ingress timestamp and the edit record, and ``keep`` of the eop beat covers the edited length. A pop can leave a frame under 60 bytes, which the MAC pads.
+
+The editor keeps one beat in its output register and loads the next beat in the cycle the current one is taken. A beat is loaded only when its words are in the ring, so an underrun shows as ``valid`` low inside the frame and never as wrong data.
+
+Latency
+=======
+
+On an idle port the sop beat is valid 8 cycles after the enqueue cycle (e), against the limit of 10:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - e
+     - enqueue, descriptor and list written
+   * - e + 1
+     - class seen non-empty, pop, descriptor read
+   * - e + 2
+     - descriptor handed to the reader
+   * - e + 3
+     - first cells requested and granted
+   * - e + 4
+     - bank reads
+   * - e + 6
+     - responses written into the ring
+   * - e + 7
+     - start threshold met, sop beat loaded
+   * - e + 8
+     - sop beat valid
+
+The two spare cycles cover a bank wait of the first cells. Under bank load from other ports the first cells are requests of a frame not yet started and may wait longer.
+
+Verification
+============
+
+The testbench (``dv/unit/egress``) drives ``nt_egress`` with a behavioural buffer that keeps every frame in per-bank chains and answers each read exactly two cycles later, and with behavioural MACs. The two MACs of a port share the line with express first, every MAC takes a beat in each cycle of a frame and fails the test on an underrun, and the line idles two or more cycles after every eop. The reference in the testbench predicts every frame byte for byte with its edit and meta, the order in each class queue, strict priority, the credits of every port and class and the ``DROP_LINK`` count. The buffer model checks that every read names a cell in use and that every cell is freed exactly once, and it overwrites a freed cell at once and hands it to the next frame first, so a cell freed early corrupts a later read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scenario
+     - Stimulus and check
+   * - latency
+     - 200 single frames, unicast and multicast, on an idle block, sop at most 10 cycles after the enqueue
+   * - fill
+     - ``TX_ENABLE`` clear, 2,048 frames to one queue, ``desc_avail`` low from the 2,045th, then all sent in order
+   * - worst
+     - a 2,044-byte preemptable frame sending on port 0 while seven express readers and a flood start on one bank, swept over 24 start offsets, both first banks and both flood orders
+   * - aligned
+     - every express reader and the host hold long frames on one first bank, and their MACs start in the same cycle
+   * - random
+     - 3,000 frames of random length, class, destination and edit, random line stalls and gaps, random preemptable classes
+   * - full load
+     - long and short frames on every express and preemptable reader and the host at once
+   * - link fault
+     - two ports in fault for a whole run, then a fault raised and cleared under traffic
+   * - reset
+     - reset in mid-traffic, the clear runs again, then traffic passes
+
+Results of ``make test-egress`` and ``make test-egress_4p`` at seed 1 (seeds 2 to 7 give the same figures):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Eight ports
+     - Four ports
+   * - enqueue to sop, idle port
+     - at most 10 cycles
+     - 8
+     - 8
+   * - ``clear_done`` after reset
+     - at most ``INIT_CYCLES``
+     - 16,384
+     - 32,768
+   * - underruns in every scenario
+     - none
+     - 0
+     - 0
+   * - worst wait of an urgent bank read request
+     - within the slack of the table above
+     - 8
+     - 4
+
+The bound checkers (``rtl/check/nt_egress_*``) hold the concurrent assertions: per-class enqueue order at every pop, no descriptor handed out or freed twice, an enqueue always finds a descriptor, one cell a bank a cycle with every served reader naming it, the most urgent request first, at most one read in flight per reader and bank, read counts never past ``copies`` and no read before the clear ends, and the stream rules (a beat held until taken, sop only outside a frame, ``keep`` full before eop and contiguous on it, no ``err``).
+
+Limitations
+===========
+
+The bank wait bound above is an argument on the arbitration rules, checked by the worst-case scenarios in simulation. It is not a formal proof, and the four-port third-cell case has no margin.
+
+A reader commits to its next frame while the current frame still streams, so a higher class that arrives in that window is sent one frame later than the interface reference's wording ("whenever it is idle") suggests.
+
+A discard during a link fault also needs ``TX_ENABLE``. With both a fault and ``TX_ENABLE`` clear, frames stay queued and are neither sent nor counted.
+
+The longest path of the block runs from a reader's ring state through the urgency key, the bank arbitration tree and the cell compare back into the reader's grant registers. Registering the urgency key would shorten it, at the cost of one cycle of urgency at sop, which the four-port third-cell case cannot spare.
+
+The testbench runs in Verilator only. The second simulator and line and branch coverage have not been run on it.

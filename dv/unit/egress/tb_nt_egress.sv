@@ -1,0 +1,1009 @@
+module tb_nt_egress;
+  import nt_pkg::*;
+
+  parameter int NUM_PORTS = 8;
+  parameter int RANDOM_FRAMES = 3000;
+
+  localparam int NUM_BANKS = NUM_PORTS / 2;
+  localparam int NUM_CHANNELS = 2 * NUM_PORTS + 1;
+  localparam int HOST_CHANNEL = 2 * NUM_PORTS;
+  localparam int CELLS_PER_BANK = TOTAL_CELLS / NUM_BANKS;
+  localparam int INIT_CYCLES = CELLS_PER_BANK + 16;
+  localparam int SOP_LATENCY_LIMIT = 10;
+  localparam int WATCHDOG_CYCLES = 3_000_000;
+  localparam int DRAIN_LIMIT = 200_000;
+  localparam int MIN_GAP = 2;
+
+  // one frame and its copies
+  class frame_c;
+    int unsigned id;
+    int unsigned length;
+    byte unsigned data[];
+    desc_t desc;
+    port_mask_t dest;
+    tclass_t tclass[MAX_DEST];
+    longint unsigned enq_cycle;
+    int unsigned cells;
+  endclass
+
+  logic clk;
+  logic rst_n;
+  cfg_t cfg;
+  port_mask_t desc_avail;
+  port_mask_t link_fault;
+  port_cnt_ev_t [MAX_DEST-1:0] cnt_ev;
+  logic clear_done;
+
+  nt_time_if time_now ();
+  nt_enq_if enq ();
+  nt_bank_rd_if #(.NB(NUM_BANKS)) bank_rd ();
+  nt_free_if #(.NB(NUM_BANKS)) cell_free ();
+  nt_credit_if #(.N(NUM_CHANNELS)) credit ();
+  nt_stream_bus_if #(.N(NUM_CHANNELS)) tx ();
+
+  nt_egress #(
+      .NUM_PORTS(NUM_PORTS)
+  ) dut (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cfg       (cfg),
+      .time_in   (time_now.sink),
+      .enq       (enq.sink),
+      .desc_avail(desc_avail),
+      .bank_rd   (bank_rd.client),
+      .free      (cell_free.source),
+      .credit    (credit.source),
+      .tx        (tx.sink),
+      .link_fault(link_fault),
+      .cnt_ev    (cnt_ev),
+      .clear_done(clear_done)
+  );
+
+  nt_egress_bind binds ();
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  longint unsigned cycle;
+  int unsigned errors;
+
+  // a loop bound held in a variable keeps the simulator from unrolling the per-channel checks
+  int channel_count = NUM_CHANNELS;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $fatal(1, "watchdog: no finish after %0d cycles", WATCHDOG_CYCLES);
+  end
+
+  function automatic void fail(string text);
+    errors++;
+    $error("cycle %0d: %s", cycle, text);
+    if (errors >= 20) begin
+      $fatal(1, "too many errors");
+    end
+  endfunction
+
+  // channel and port helpers
+  function automatic int channel_dest(int r);
+    return (r == HOST_CHANNEL) ? HOST_PORT : r / 2;
+  endfunction
+
+  function automatic bit channel_preemptable(int r);
+    return r != HOST_CHANNEL && r % 2 == 1;
+  endfunction
+
+  function automatic bit dest_exists(int q);
+    return q < NUM_PORTS || q == HOST_PORT;
+  endfunction
+
+  function automatic bit class_on_channel(int r, int c);
+    if (r == HOST_CHANNEL) begin
+      return 1'b1;
+    end
+    return cfg.port[channel_dest(r)].preemptable_classes[c] == channel_preemptable(r);
+  endfunction
+
+  // buffer model: per-bank cells with links, answering reads 2 cycles later
+
+  logic        [CELL_BITS-1:0]                mem_data        [NUM_BANKS] [CELLS_PER_BANK];
+  cell_t                                      mem_link        [NUM_BANKS] [CELLS_PER_BANK];
+  bit                                         mem_used        [NUM_BANKS] [CELLS_PER_BANK];
+  int unsigned                                free_list       [NUM_BANKS] [             $];
+  int unsigned                                cells_in_use;
+  int unsigned                                cells_allocated;
+  int unsigned                                cells_freed;
+  int unsigned                                bank_reads;
+
+  logic        [NUM_BANKS-1:0]                rsp_valid_pipe  [        2];
+  logic        [NUM_BANKS-1:0][CELL_BITS-1:0] rsp_data_pipe   [        2];
+  cell_t       [NUM_BANKS-1:0]                rsp_link_pipe   [        2];
+
+  task automatic reset_memory();
+    cells_in_use = 0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      free_list[b].delete();
+      for (int i = 0; i < CELLS_PER_BANK; i++) begin
+        mem_used[b][i] = 1'b0;
+        free_list[b].push_back(i);
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      automatic int unsigned cell_number = int'(bank_rd.req_cell[b]);
+      rsp_valid_pipe[0][b] <= bank_rd.req_valid[b];
+      rsp_valid_pipe[1][b] <= rsp_valid_pipe[0][b];
+      rsp_data_pipe[1][b]  <= rsp_data_pipe[0][b];
+      rsp_link_pipe[1][b]  <= rsp_link_pipe[0][b];
+      if (rst_n && bank_rd.req_valid[b]) begin
+        bank_reads++;
+        if (cell_number >= CELLS_PER_BANK || !mem_used[b][cell_number]) begin
+          fail($sformatf("bank %0d read of free cell %0d", b, cell_number));
+        end
+        rsp_data_pipe[0][b] <= mem_data[b][cell_number];
+        rsp_link_pipe[0][b] <= mem_link[b][cell_number];
+      end else begin
+        rsp_data_pipe[0][b] <= {(CELL_BITS / 32) {$urandom}};
+        rsp_link_pipe[0][b] <= cell_t'($urandom);
+      end
+    end
+  end
+
+  assign bank_rd.rsp_valid = rsp_valid_pipe[1];
+  assign bank_rd.rsp_data  = rsp_data_pipe[1];
+  assign bank_rd.rsp_link  = rsp_link_pipe[1];
+
+  // frees: a cell freed once, then poisoned and reused first
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (cell_free.valid[b]) begin
+          automatic int unsigned cell_number = int'(cell_free.cell_index[b]);
+          if (cell_number >= CELLS_PER_BANK || !mem_used[b][cell_number]) begin
+            fail($sformatf("bank %0d cell %0d freed while free", b, cell_number));
+          end else begin
+            mem_used[b][cell_number] = 1'b0;
+            mem_data[b][cell_number] = {(CELL_BITS / 32) {$urandom}};
+            mem_link[b][cell_number] = cell_t'($urandom);
+            free_list[b].push_front(cell_number);
+            cells_in_use--;
+            cells_freed++;
+          end
+        end
+      end
+    end
+  end
+
+  // reference queues
+
+  frame_c      frames          [int unsigned];
+  int unsigned model_queue     [MAX_DEST]     [NUM_CLASSES] [$];
+  int unsigned expect_credit   [MAX_DEST]     [NUM_CLASSES];
+  int unsigned got_credit      [MAX_DEST]     [NUM_CLASSES];
+  int unsigned credit_events;
+  int unsigned copies_enqueued;
+  int unsigned copies_sent;
+  int unsigned drop_events     [MAX_DEST];
+  int unsigned drops_seen      [MAX_DEST];
+  int unsigned next_id;
+  int unsigned max_sop_latency;
+  bit          check_latency;
+  bit          check_priority;
+  bit          allow_skips;
+
+  function automatic int unsigned cells_of(int unsigned length);
+    return (length + CELL_BYTES - 1) / CELL_BYTES;
+  endfunction
+
+  function automatic bit cells_available(int fb, int unsigned cells);
+    int unsigned need[NUM_BANKS];
+    for (int b = 0; b < NUM_BANKS; b++) need[b] = 0;
+    for (int unsigned k = 0; k < cells; k++) need[(fb+k)%NUM_BANKS]++;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (free_list[b].size() < need[b]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // builds a frame in the buffer model and its descriptor
+  function automatic frame_c make_frame(int unsigned length, int fb, port_mask_t dest, bit no_edit);
+    frame_c f = new();
+    int unsigned bank_of[$];
+    int unsigned index_of[$];
+    f.id = next_id++;
+    f.length = length;
+    f.cells = cells_of(length);
+    f.dest = dest;
+    f.data = new[length];
+    foreach (f.data[i]) f.data[i] = 8'($urandom);
+    f.desc = '0;
+    f.desc.edit = edit_t'({($bits(edit_t) + 31) / 32{$urandom}});
+    f.desc.edit.no_edit = no_edit;
+    f.desc.edit.tagged_in = 1'($urandom);
+    if (f.desc.edit.tagged_in) begin
+      f.data[12] = 8'h81;
+      f.data[13] = 8'h00;
+    end
+    for (int unsigned k = 0; k < f.cells; k++) begin
+      int b = (fb + k) % NUM_BANKS;
+      bank_of.push_back(b);
+      index_of.push_back(free_list[b].pop_front());
+      mem_used[b][index_of[k]] = 1'b1;
+      cells_in_use++;
+      cells_allocated++;
+    end
+    for (int unsigned k = 0; k < f.cells; k++) begin
+      logic [CELL_BITS-1:0] cell_data = '0;
+      for (int i = 0; i < CELL_BYTES; i++) begin
+        if (k * CELL_BYTES + i < length) cell_data[8*i+:8] = f.data[k*CELL_BYTES+i];
+      end
+      mem_data[bank_of[k]][index_of[k]] = cell_data;
+      mem_link[bank_of[k]][index_of[k]] = (k + NUM_BANKS < f.cells)
+          ? cell_t'(index_of[k+NUM_BANKS]) : cell_t'($urandom);
+    end
+    for (int b = 0; b < MAX_BANKS; b++) f.desc.frame.first_cell[b] = cell_t'($urandom);
+    for (int unsigned k = 0; k < f.cells && k < NUM_BANKS; k++) begin
+      f.desc.frame.first_cell[bank_of[k]] = cell_t'(index_of[k]);
+    end
+    f.desc.frame.first_bank = BANK_W'(fb);
+    f.desc.frame.cells = FRAME_CELLS_W'(f.cells);
+    f.desc.length = LEN_W'(length);
+    f.desc.copies = 4'($countones(dest));
+    f.desc.src_port = PORT_W'($urandom_range(8));
+    f.desc.ts.sec = 48'({$urandom, $urandom});
+    f.desc.ts.ns = f.id;
+    frames[f.id] = f;
+    return f;
+  endfunction
+
+  // expected frame at port q after the VLAN edit
+  function automatic void edited_frame(frame_c f, int q, ref byte unsigned out[$]);
+    edit_t e = f.desc.edit;
+    bit pass = q == HOST_PORT || e.no_edit;
+    bit out_tagged = !e.untagged[q];
+    byte unsigned tag[4];
+    tag[0] = 8'h81;
+    tag[1] = 8'h00;
+    tag[2] = {e.pcp, e.dei, e.vid[11:8]};
+    tag[3] = e.vid[7:0];
+    out.delete();
+    for (int i = 0; i < f.length; i++) out.push_back(f.data[i]);
+    if (pass) return;
+    if (e.tagged_in && out_tagged) begin
+      for (int i = 0; i < 4; i++) out[12+i] = tag[i];
+    end else if (e.tagged_in) begin
+      for (int i = 0; i < 4; i++) out.delete(12);
+    end else if (out_tagged) begin
+      for (int i = 3; i >= 0; i--) out.insert(12, tag[i]);
+    end
+  endfunction
+
+  // enqueue
+
+  task automatic enqueue(frame_c f, bit ignore_avail);
+    int tries = 0;
+    while (!ignore_avail) begin
+      bit ok = 1'b1;
+      for (int q = 0; q < MAX_DEST; q++) begin
+        if (f.dest[q] && !desc_avail[q]) ok = 1'b0;
+      end
+      if (ok) break;
+      @(negedge clk);
+      tries++;
+      if (tries > DRAIN_LIMIT) begin
+        fail("enqueue waited too long for a descriptor");
+        return;
+      end
+    end
+    enq.valid = 1'b1;
+    enq.dest  = f.dest;
+    enq.desc  = f.desc;
+    for (int q = 0; q < MAX_DEST; q++) enq.tclass[q] = f.tclass[q];
+    f.enq_cycle = cycle;
+    for (int q = 0; q < MAX_DEST; q++) begin
+      if (f.dest[q]) begin
+        model_queue[q][f.tclass[q]].push_back(f.id);
+        expect_credit[q][f.tclass[q]] += f.cells;
+        copies_enqueued++;
+      end
+    end
+    @(negedge clk);
+    enq.valid = 1'b0;
+    enq.dest  = '0;
+  endtask
+
+  // MACs: the express and preemptable MAC of a port share the line, the express
+  // one first; the line idles MIN_GAP or more cycles after every eop
+
+  logic        [NUM_CHANNELS-1:0] mac_in_frame;
+  logic        [NUM_CHANNELS-1:0] mac_underrun;
+  int unsigned                    line_gap     [MAX_DEST];
+  logic        [    MAX_DEST-1:0] line_stall;
+  int unsigned                    stall_percent[MAX_DEST];
+  int unsigned                    extra_gap;
+  int unsigned                    underruns;
+
+  always_comb begin
+    tx.ready = '0;
+    for (int q = 0; q < MAX_DEST; q++) begin
+      if (dest_exists(q) && line_gap[q] == 0) begin
+        automatic int e = (q == HOST_PORT) ? HOST_CHANNEL : 2 * q;
+        automatic int p = 2 * q + 1;
+        if (mac_in_frame[e]) begin
+          tx.ready[e] = 1'b1;
+        end else if (!line_stall[q] && tx.valid[e] && tx.sop[e]) begin
+          tx.ready[e] = 1'b1;
+        end else if (q != HOST_PORT && mac_in_frame[p]) begin
+          tx.ready[p] = 1'b1;
+        end else if (q != HOST_PORT && !line_stall[q] && tx.valid[p] && tx.sop[p]) begin
+          tx.ready[p] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // collection and checks
+  byte unsigned                       expect_bytes[NUM_CHANNELS] [$];
+  int unsigned                        byte_pos    [NUM_CHANNELS];
+  int unsigned                        current_id  [NUM_CHANNELS];
+  longint unsigned                    last_sop    [NUM_CHANNELS];
+  longint unsigned                    sop_offered [NUM_CHANNELS];
+  logic            [NUM_CHANNELS-1:0] sop_waiting;
+
+  // the reader may take its next frame once a sop is offered, before the MAC takes it
+  always @(posedge clk) begin
+    for (int r = 0; r < NUM_CHANNELS; r++) begin
+      if (!rst_n || (tx.valid[r] && tx.ready[r])) begin
+        sop_waiting[r] <= 1'b0;
+      end else if (tx.valid[r] && tx.sop[r] && !sop_waiting[r]) begin
+        sop_waiting[r] <= 1'b1;
+        sop_offered[r] <= cycle;
+      end
+    end
+  end
+
+  task automatic take_sop(int r);
+    int q = channel_dest(r);
+    int unsigned id = tx.meta[r].ingress_ts.ns;
+    frame_c f;
+    int found_class = -1;
+    if (!frames.exists(id)) begin
+      fail($sformatf("channel %0d: sop of unknown frame %0d", r, id));
+      return;
+    end
+    f = frames[id];
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      foreach (model_queue[q][c][i]) begin
+        if (model_queue[q][c][i] == id) found_class = c;
+      end
+    end
+    if (found_class < 0 || !f.dest[q]) begin
+      fail($sformatf("channel %0d: frame %0d not queued on port %0d", r, id, q));
+      return;
+    end
+    if (!class_on_channel(r, found_class)) begin
+      fail($sformatf("channel %0d: class %0d sent on the wrong MAC", r, found_class));
+    end
+
+    // per-queue order; discarded heads may be skipped during a link fault
+    while (model_queue[q][found_class][0] != id) begin
+      if (!allow_skips) begin
+        fail($sformatf(
+             "channel %0d: frame %0d overtook frame %0d in class %0d",
+             r,
+             id,
+             model_queue[q][found_class][0],
+             found_class
+             ));
+      end
+      drops_seen[q]++;
+      void'(model_queue[q][found_class].pop_front());
+    end
+    void'(model_queue[q][found_class].pop_front());
+
+    // strict priority: a higher class waiting since before the previous sop must go first
+    if (check_priority) begin
+      for (int c = found_class + 1; c < NUM_CLASSES; c++) begin
+        if (class_on_channel(
+                r, c
+            ) && model_queue[q][c].size() != 0 &&
+                frames[model_queue[q][c][0]].enq_cycle < last_sop[r]) begin
+          fail($sformatf("channel %0d: class %0d sent while class %0d waited", r, found_class, c));
+        end
+      end
+    end
+
+    if (check_latency) begin
+      int unsigned latency = int'(cycle - f.enq_cycle);
+      if (latency > max_sop_latency) max_sop_latency = latency;
+      if (latency > SOP_LATENCY_LIMIT) begin
+        fail($sformatf("channel %0d: sop %0d cycles after enqueue", r, latency));
+      end
+    end
+
+    edited_frame(f, q, expect_bytes[r]);
+    if (tx.meta[r].length != LEN_W'(expect_bytes[r].size())) begin
+      fail(
+          $sformatf(
+          "channel %0d: meta length %0d, expected %0d", r, tx.meta[r].length, expect_bytes[r].size()
+          ));
+    end
+    if (tx.meta[r].src_port != f.desc.src_port || tx.meta[r].ingress_ts != f.desc.ts
+        || tx.meta[r].edit != f.desc.edit) begin
+      fail($sformatf("channel %0d: meta of frame %0d differs", r, id));
+    end
+    byte_pos[r]   = 0;
+    current_id[r] = id;
+    last_sop[r]   = sop_waiting[r] ? sop_offered[r] : cycle;
+  endtask
+
+  task automatic take_beat(int r);
+    for (int k = 0; k < WORD_BYTES; k++) begin
+      bit expect_valid = byte_pos[r] + k < expect_bytes[r].size();
+      if (tx.keep[r][k] != expect_valid) begin
+        fail($sformatf(
+             "channel %0d: keep %b at byte %0d of %0d",
+             r,
+             tx.keep[r],
+             byte_pos[r],
+             expect_bytes[r].size()
+             ));
+        break;
+      end
+      if (expect_valid && tx.data[r][8*k+:8] != expect_bytes[r][byte_pos[r]+k]) begin
+        fail($sformatf(
+             "channel %0d: frame %0d byte %0d is %02x, expected %02x",
+             r,
+             current_id[r],
+             byte_pos[r] + k,
+             tx.data[r][8*k+:8],
+             expect_bytes[r][byte_pos[r]+k]
+             ));
+        break;
+      end
+    end
+    byte_pos[r] += WORD_BYTES;
+    if (tx.eop[r] != (byte_pos[r] >= expect_bytes[r].size())) begin
+      fail($sformatf(
+           "channel %0d: eop %0b at byte %0d of %0d",
+           r,
+           tx.eop[r],
+           byte_pos[r],
+           expect_bytes[r].size()
+           ));
+    end
+    if (tx.err[r]) begin
+      fail($sformatf("channel %0d: beat with err", r));
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mac_in_frame <= '0;
+      mac_underrun <= '0;
+      for (int q = 0; q < MAX_DEST; q++) line_gap[q] <= 0;
+    end else begin
+      for (int q = 0; q < MAX_DEST; q++) begin
+        if (line_gap[q] != 0) line_gap[q] <= line_gap[q] - 1;
+        line_stall[q] <= $urandom_range(99) < stall_percent[q];
+      end
+      for (int r = 0; r < channel_count; r++) begin
+        if (tx.ready[r] && tx.valid[r]) begin
+          if (tx.sop[r]) begin
+            if (mac_in_frame[r]) fail($sformatf("channel %0d: sop inside a frame", r));
+            take_sop(r);
+            mac_underrun[r] <= 1'b0;
+          end else if (!mac_in_frame[r]) begin
+            fail($sformatf("channel %0d: beat outside a frame", r));
+          end
+          take_beat(r);
+          mac_in_frame[r] <= !tx.eop[r];
+          if (tx.eop[r]) begin
+            line_gap[channel_dest(r)] <= MIN_GAP + $urandom_range(extra_gap);
+            copies_sent++;
+          end
+        end else if (tx.ready[r] && mac_in_frame[r] && !mac_underrun[r]) begin
+          underruns++;
+          mac_underrun[r] <= 1'b1;
+          fail($sformatf(
+               "channel %0d: underrun in frame %0d at byte %0d", r, current_id[r], byte_pos[r]));
+        end
+      end
+    end
+  end
+
+  // credits and counter events
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int r = 0; r < channel_count; r++) begin
+        if (credit.valid[r]) begin
+          credit_events++;
+          if (int'(credit.port[r]) != channel_dest(r)) begin
+            fail($sformatf("channel %0d: credit for port %0d", r, credit.port[r]));
+          end
+          got_credit[credit.port[r]][credit.tclass[r]] += int'(credit.cells[r]);
+        end
+      end
+      for (int q = 0; q < MAX_DEST; q++) begin
+        if (cnt_ev[q].inc[CNT_DROP_LINK]) drop_events[q]++;
+        if ((cnt_ev[q].inc & ~(PORT_CNT_NUM'(1) << CNT_DROP_LINK)) != '0
+            || cnt_ev[q].rx_bytes != '0 || cnt_ev[q].tx_bytes != '0) begin
+          fail($sformatf("port %0d: counter event outside DROP_LINK", q));
+        end
+      end
+    end
+  end
+
+  // worst wait of a request carrying a deadline (a reader sending its frame) at a bank
+  int unsigned worst_urgent_wait;
+
+  for (genvar r = 0; r < NUM_CHANNELS; r++) begin : g_wait
+    for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+      int unsigned waited;
+
+      always @(posedge clk) begin
+        if (!rst_n || !dut.g_channel[r].u_reader.req_valid[b]
+            || dut.g_channel[r].u_reader.grant[b]) begin
+          waited <= 0;
+        end else if (!dut.g_channel[r].u_reader.req_key[b][$bits(
+                dut.g_channel[r].u_reader.req_key[b]
+            )-1]) begin
+          waited <= waited + 1;
+          if (waited + 1 > worst_urgent_wait) worst_urgent_wait = waited + 1;
+        end
+      end
+    end
+  end
+
+  // event trace for debugging (+trace)
+  bit trace;
+
+  always @(posedge clk) begin
+    if (trace && rst_n) begin
+      if (enq.valid)
+        $display(
+            "%0d enq dest %b desc cells %0d fb %0d",
+            cycle,
+            enq.dest,
+            enq.desc.frame.cells,
+            enq.desc.frame.first_bank
+        );
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (bank_rd.req_valid[b])
+          $display("%0d read bank %0d cell %0d", cycle, b, bank_rd.req_cell[b]);
+        if (cell_free.valid[b])
+          $display("%0d free bank %0d cell %0d", cycle, b, cell_free.cell_index[b]);
+      end
+      for (int r = 0; r < NUM_CHANNELS; r++) begin
+        if (credit.valid[r]) $display("%0d credit %0d cells %0d", cycle, r, credit.cells[r]);
+        if (tx.valid[r] && tx.ready[r])
+          $display("%0d beat %0d sop %0b eop %0b", cycle, r, tx.sop[r], tx.eop[r]);
+      end
+    end
+  end
+
+  // scenario helpers
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  function automatic bit queues_empty();
+    for (int q = 0; q < MAX_DEST; q++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (model_queue[q][c].size() != 0) return 1'b0;
+      end
+    end
+    return mac_in_frame == '0;
+  endfunction
+
+  // waits until every queued copy has left (or been dropped), then checks the books
+  task automatic drain(string name, bit expect_leftover);
+    int waited = 0;
+    while ((!expect_leftover && !queues_empty()) || cells_in_use != 0) begin
+      @(negedge clk);
+      waited++;
+      if (waited > DRAIN_LIMIT) begin
+        fail($sformatf("%s: not drained, %0d cells in use", name, cells_in_use));
+        break;
+      end
+    end
+    wait_cycles(20);
+    if (cells_in_use != 0) fail($sformatf("%s: %0d cells never freed", name, cells_in_use));
+    for (int q = 0; q < MAX_DEST; q++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (got_credit[q][c] != expect_credit[q][c]) begin
+          fail($sformatf(
+               "%s: port %0d class %0d credited %0d cells of %0d",
+               name,
+               q,
+               c,
+               got_credit[q][c],
+               expect_credit[q][c]
+               ));
+        end
+      end
+    end
+    if (tx.valid != '0) fail($sformatf("%s: stream still valid after drain", name));
+    frames.delete();
+  endtask
+
+  task automatic configure(bit random_preempt);
+    cfg = '0;
+    for (int q = 0; q < MAX_DEST; q++) begin
+      cfg.port[q].tx_enable = 1'b1;
+      cfg.port[q].preemptable_classes = random_preempt ? 8'($urandom) : 8'h00;
+      stall_percent[q] = 0;
+    end
+    extra_gap = 0;
+  endtask
+
+  function automatic port_mask_t random_dest(bit multicast);
+    port_mask_t mask = '0;
+    if (multicast) begin
+      while ($countones(
+          mask
+      ) < 2) begin
+        for (int q = 0; q < MAX_DEST; q++) begin
+          if (dest_exists(q) && $urandom_range(1) == 1) mask[q] = 1'b1;
+        end
+      end
+    end else begin
+      int q = $urandom_range(NUM_PORTS);
+      mask[(q==NUM_PORTS)?HOST_PORT : q] = 1'b1;
+    end
+    return mask;
+  endfunction
+
+  function automatic int unsigned random_length();
+    case ($urandom_range(
+        3
+    ))
+      0: return $urandom_range(60, 72);
+      1: return $urandom_range(60, 300);
+      2: return $urandom_range(1400, 2044);
+      default: return $urandom_range(60, 2044);
+    endcase
+  endfunction
+
+  // every frame is built and enqueued by one driver process, so the simulator holds one
+  // copy of that code however many scenarios ask for frames
+  typedef struct {
+    int unsigned length;
+    int          first_bank;
+    port_mask_t  dest;
+    int          tclass_value;
+    bit          ignore_avail;
+  } request_t;
+
+  request_t requests    [$];
+  bit       driver_busy;
+
+  task automatic new_and_enqueue(int unsigned length, int fb, port_mask_t dest, int tclass_value,
+                                 bit ignore_avail = 1'b0);
+    requests.push_back('{length, fb, dest, tclass_value, ignore_avail});
+    do @(negedge clk); while (requests.size() != 0 || driver_busy);
+  endtask
+
+  initial begin
+    request_t request;
+    frame_c   f;
+    driver_busy = 1'b0;
+    forever begin
+      @(negedge clk);
+      if (requests.size() != 0) begin
+        request = requests.pop_front();
+        driver_busy = 1'b1;
+        while (!cells_available(request.first_bank, cells_of(request.length))) @(negedge clk);
+        f = make_frame(
+            request.length,
+            request.first_bank,
+            request.dest,
+            !request.ignore_avail && $urandom_range(
+                9) == 0
+        );
+        for (int q = 0; q < MAX_DEST; q++) begin
+          f.tclass[q] =
+              tclass_t'((request.tclass_value < 0) ? $urandom_range(7) : request.tclass_value);
+        end
+        enqueue(f, request.ignore_avail);
+        driver_busy = 1'b0;
+      end
+    end
+  end
+
+  // scenarios
+
+  // one frame at a time on an idle block: sop within the latency bound
+  task automatic scenario_latency();
+    configure(1'b1);
+    check_latency = 1'b1;
+    for (int n = 0; n < 200; n++) begin
+      new_and_enqueue(random_length(), $urandom_range(NUM_BANKS - 1), random_dest(
+                      $urandom_range(3) == 0), -1);
+      drain("latency", 1'b0);
+    end
+    check_latency = 1'b0;
+    $display("latency: 200 frames, worst enqueue to sop %0d cycles (limit %0d)", max_sop_latency,
+             SOP_LATENCY_LIMIT);
+  endtask
+
+  // random unicast and multicast traffic with stalls and gaps
+  task automatic scenario_random();
+    configure(1'b1);
+    for (int q = 0; q < MAX_DEST; q++) stall_percent[q] = $urandom_range(3) * 10;
+    extra_gap = 3;
+    check_priority = 1'b1;
+    for (int n = 0; n < RANDOM_FRAMES; n++) begin
+      new_and_enqueue(random_length(), $urandom_range(NUM_BANKS - 1), random_dest(
+                      $urandom_range(3) == 0), -1);
+      if ($urandom_range(3) == 0) wait_cycles($urandom_range(8));
+    end
+    drain("random", 1'b0);
+    check_priority = 1'b0;
+    $display("random: %0d frames, %0d copies sent, %0d bank reads", RANDOM_FRAMES, copies_sent,
+             bank_reads);
+  endtask
+
+  // a long preemptable frame already sending while every express reader and a flood
+  // start on the bank it needs next
+  task automatic scenario_worst();
+    int rounds = 0;
+    configure(1'b0);
+    cfg.port[0].preemptable_classes = 8'h01;
+    for (int flood_kind = 0; flood_kind < 2; flood_kind++) begin
+      for (int offset = 0; offset < 24; offset++) begin
+        for (int fb = 0; fb < NUM_BANKS; fb++) begin
+          port_mask_t flood = '0;
+          for (int q = 1; q < NUM_PORTS; q++) flood[q] = 1'b1;
+          flood[HOST_PORT] = 1'b1;
+
+          new_and_enqueue(2044, fb, 9'b1, 0);
+          while (!mac_in_frame[1]) @(negedge clk);
+          wait_cycles(offset);
+          if (flood_kind == 0) begin
+            for (int q = 1; q < NUM_PORTS; q++) new_and_enqueue(2044, fb, 9'(1 << q), 7);
+            new_and_enqueue(2044, fb, flood, 6);
+          end else begin
+            new_and_enqueue(2044, fb, flood, 7);
+            for (int q = 1; q < NUM_PORTS; q++) new_and_enqueue(2044, fb, 9'(1 << q), 6);
+          end
+          new_and_enqueue(2044, fb, 9'b1, 0);
+          drain("worst", 1'b0);
+          rounds++;
+        end
+      end
+    end
+    $display("worst: %0d rounds, %0d underruns, worst wait of a sending reader %0d cycles", rounds,
+             underruns, worst_urgent_wait);
+  endtask
+
+  // full load on every reader at once: each port's express and preemptable MAC and the host
+  task automatic scenario_full_load();
+    configure(1'b0);
+    for (int q = 0; q < NUM_PORTS; q++) cfg.port[q].preemptable_classes = 8'h0F;
+    for (int n = 0; n < RANDOM_FRAMES / 2; n++) begin
+      new_and_enqueue($urandom_range(1) == 1 ? 2044 : $urandom_range(60, 200), $urandom_range(
+                      NUM_BANKS - 1), random_dest($urandom_range(7) == 0), -1);
+    end
+    drain("full load", 1'b0);
+    $display("full load: %0d frames, %0d underruns, worst wait of a sending reader %0d cycles",
+             RANDOM_FRAMES / 2, underruns, worst_urgent_wait);
+  endtask
+
+  // frames reaching the head during a link fault are dropped and counted
+  task automatic scenario_link_fault();
+    int unsigned sent_before;
+    int unsigned expect_drops[MAX_DEST];
+    configure(1'b1);
+    allow_skips = 1'b1;
+    for (int q = 0; q < MAX_DEST; q++) begin
+      drop_events[q]  = 0;
+      drops_seen[q]   = 0;
+      expect_drops[q] = 0;
+    end
+
+    // whole fault: every copy to a faulty port is dropped
+    link_fault = '0;
+    link_fault[1] = 1'b1;
+    link_fault[2] = 1'b1;
+    sent_before = copies_sent;
+    for (int n = 0; n < 300; n++) begin
+      port_mask_t dest = random_dest($urandom_range(2) == 0);
+      for (int q = 0; q < MAX_DEST; q++) begin
+        if (dest[q] && link_fault[q]) expect_drops[q]++;
+      end
+      new_and_enqueue(random_length(), $urandom_range(NUM_BANKS - 1), dest, -1);
+    end
+    drain("link fault", 1'b1);
+    for (int q = 0; q < MAX_DEST; q++) begin
+      if (link_fault[q]) begin
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          drops_seen[q] += model_queue[q][c].size();
+          model_queue[q][c].delete();
+        end
+      end
+      if (drop_events[q] != expect_drops[q] || drops_seen[q] != expect_drops[q]) begin
+        fail($sformatf(
+             "link fault: port %0d counted %0d drops, model %0d, expected %0d",
+             q,
+             drop_events[q],
+             drops_seen[q],
+             expect_drops[q]
+             ));
+      end
+    end
+
+    // fault raised and cleared under traffic: every copy is sent or counted once
+    for (int q = 0; q < MAX_DEST; q++) begin
+      drop_events[q] = 0;
+      drops_seen[q]  = 0;
+    end
+    link_fault = '0;
+    for (int n = 0; n < 600; n++) begin
+      if (n % 150 == 40) link_fault[3] = 1'b1;
+      if (n % 150 == 100) link_fault[3] = 1'b0;
+      new_and_enqueue(random_length(), $urandom_range(NUM_BANKS - 1), random_dest(
+                      $urandom_range(2) == 0), -1);
+    end
+    link_fault = '0;
+    drain("link fault toggled", 1'b1);
+    for (int q = 0; q < MAX_DEST; q++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        drops_seen[q] += model_queue[q][c].size();
+        model_queue[q][c].delete();
+      end
+      if (drop_events[q] != drops_seen[q]) begin
+        fail($sformatf(
+             "link fault toggled: port %0d counted %0d drops, model %0d",
+             q,
+             drop_events[q],
+             drops_seen[q]
+             ));
+      end
+    end
+    allow_skips = 1'b0;
+    $display("link fault: drops counted %0d on port 1, %0d on port 2, %0d on port 3",
+             expect_drops[1], expect_drops[2], drop_events[3]);
+  endtask
+
+  // transmit disabled: a queue fills to all 2,048 descriptors and desc_avail falls at three
+  task automatic scenario_fill(int q);
+    port_mask_t dest = port_mask_t'(1) << q;
+    configure(1'b0);
+    cfg.port[q].tx_enable = 1'b0;
+    check_priority = 1'b1;
+    for (int n = 0; n < DESC_PER_PORT; n++) begin
+      // the last three ride on the margin that desc_avail leaves for enqueues in flight
+      new_and_enqueue(60, $urandom_range(NUM_BANKS - 1), dest, -1, n >= DESC_PER_PORT - 3);
+      if (desc_avail[q] != (n + 1 <= DESC_PER_PORT - 4)) begin
+        fail($sformatf("fill: desc_avail %0b after %0d enqueues", desc_avail[q], n + 1));
+      end
+    end
+    wait_cycles(50);
+    if (copies_sent + DESC_PER_PORT != copies_enqueued) fail("fill: a frame left while disabled");
+    for (int r = 0; r < NUM_CHANNELS; r++) last_sop[r] = cycle;
+    cfg.port[q].tx_enable = 1'b1;
+    drain("fill", 1'b0);
+    if (!desc_avail[q]) fail("fill: desc_avail low after the queue drained");
+    check_priority = 1'b0;
+    $display("fill: port %0d held %0d descriptors", q, DESC_PER_PORT);
+  endtask
+
+  // every express reader and the host hold long frames on one first bank and their MACs
+  // start in the same cycle, so every later request of theirs meets the others' on one bank
+  task automatic scenario_aligned();
+    configure(1'b0);
+    for (int round = 0; round < 4 * NUM_BANKS; round++) begin
+      for (int q = 0; q < MAX_DEST; q++) stall_percent[q] = 100;
+      wait_cycles(4);
+      for (int q = 0; q < MAX_DEST; q++) begin
+        if (dest_exists(q)) begin
+          new_and_enqueue(2044, round % NUM_BANKS, port_mask_t'(1) << q, 7);
+          if (round >= NUM_BANKS) new_and_enqueue(2044, round % NUM_BANKS, port_mask_t'(1) << q, 7);
+        end
+      end
+      wait_cycles(30 + round);
+      for (int q = 0; q < MAX_DEST; q++) stall_percent[q] = 0;
+      drain("aligned", 1'b0);
+    end
+    $display("aligned: %0d rounds, %0d underruns, worst wait of a sending reader %0d cycles",
+             4 * NUM_BANKS, underruns, worst_urgent_wait);
+  endtask
+
+  // reset in the middle of traffic: the clear runs again and traffic passes afterwards
+  task automatic scenario_reset();
+    int unsigned init_cycles = 0;
+    configure(1'b1);
+    for (int n = 0; n < 200; n++) begin
+      new_and_enqueue(random_length(), $urandom_range(NUM_BANKS - 1), random_dest(
+                      $urandom_range(3) == 0), -1);
+    end
+    rst_n = 1'b0;
+    wait_cycles(3);
+    for (int q = 0; q < MAX_DEST; q++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        model_queue[q][c].delete();
+        expect_credit[q][c] = 0;
+        got_credit[q][c] = 0;
+      end
+    end
+    frames.delete();
+    reset_memory();
+    rst_n = 1'b1;
+    while (!clear_done) begin
+      @(negedge clk);
+      init_cycles++;
+      if (init_cycles > INIT_CYCLES) begin
+        fail("reset: clear_done late after a reset under traffic");
+        break;
+      end
+    end
+    for (int n = 0; n < 300; n++) begin
+      new_and_enqueue(random_length(), $urandom_range(NUM_BANKS - 1), random_dest(
+                      $urandom_range(3) == 0), -1);
+    end
+    drain("reset", 1'b0);
+    $display("reset: clear_done %0d cycles after a reset under traffic", init_cycles);
+  endtask
+
+
+  initial begin
+    int unsigned init_cycles;
+    string scenario;
+    rst_n = 1'b0;
+    link_fault = '0;
+    enq.valid = 1'b0;
+    enq.dest = '0;
+    enq.tclass = '0;
+    enq.desc = '0;
+    time_now.now = '0;
+    configure(1'b0);
+    reset_memory();
+    for (int q = 0; q < MAX_DEST; q++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        expect_credit[q][c] = 0;
+        got_credit[q][c] = 0;
+      end
+      drop_events[q] = 0;
+    end
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "all";
+    trace = $test$plusargs("trace");
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    init_cycles = 0;
+    while (!clear_done) begin
+      @(negedge clk);
+      init_cycles++;
+      if (init_cycles > INIT_CYCLES) begin
+        $fatal(1, "clear_done not set %0d cycles after reset", INIT_CYCLES);
+      end
+    end
+    $display("init: clear_done after %0d cycles (limit %0d)", init_cycles, INIT_CYCLES);
+
+    if (scenario == "all" || scenario == "latency") scenario_latency();
+    if (scenario == "all" || scenario == "fill") begin
+      scenario_fill(2);
+      scenario_fill(HOST_PORT);
+    end
+    if (scenario == "all" || scenario == "worst") scenario_worst();
+    if (scenario == "all" || scenario == "random") scenario_random();
+    if (scenario == "all" || scenario == "full") scenario_full_load();
+    if (scenario == "all" || scenario == "link") scenario_link_fault();
+    if (scenario == "all" || scenario == "aligned") scenario_aligned();
+    if (scenario == "all" || scenario == "reset") scenario_reset();
+
+    if (errors != 0) $fatal(1, "tb_nt_egress: %0d errors", errors);
+    $display(
+        "tb_nt_egress: %0d ports, %0d copies enqueued, %0d sent, %0d credits, %0d cells freed, PASS",
+        NUM_PORTS, copies_enqueued, copies_sent, credit_events, cells_freed);
+    $finish;
+  end
+
+endmodule

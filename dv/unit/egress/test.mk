@@ -1,0 +1,14 @@
+EGRESS_CHECKS = $(addprefix $(RTL_DIR)/check/nt_egress_,check.sv queue_check.sv read_check.sv \
+  count_check.sv reader_check.sv bind.sv)
+
+egress_TOP = tb_nt_egress
+egress_FILES = -f $(RTL_DIR)/pkg/pkg.f -f $(RTL_DIR)/if/if.f -f $(RTL_DIR)/common/common.f \
+  -f $(RTL_DIR)/egress/egress.f $(EGRESS_CHECKS) dv/unit/egress/tb_nt_egress.sv
+egress_FLAGS = -GNUM_PORTS=8 -MAKEFLAGS OPT_FAST=-O1
+$(eval $(call unit_test,egress))
+
+# four-port build: two banks of 32,768 cells
+egress_4p_TOP = $(egress_TOP)
+egress_4p_FILES = $(egress_FILES)
+egress_4p_FLAGS = -GNUM_PORTS=4 -MAKEFLAGS OPT_FAST=-O1
+$(eval $(call unit_test,egress_4p))

@@ -1,0 +1,81 @@
+module nt_egress_bind;
+
+  bind nt_egress nt_egress_check #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_PORTS   (NUM_PORTS)
+  ) egress_check (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .tx_valid    (tx_valid),
+      .tx_ready    (tx.ready),
+      .tx_data     (tx_data),
+      .tx_keep     (tx_keep),
+      .tx_sop      (tx_sop),
+      .tx_eop      (tx_eop),
+      .tx_err      (tx_err),
+      .tx_meta     (tx_meta),
+      .credit_valid(credit_valid),
+      .credit_port (credit_port),
+      .credit_cells(credit_cells),
+      .enq_valid   (enq.valid),
+      .enq_dest    (enq.dest),
+      .desc_avail  (desc_avail)
+  );
+
+  bind nt_egress_queue nt_egress_queue_check queue_check (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .enq_valid    (enq_valid),
+      .alloc_ok     (alloc_ok),
+      .alloc_index  (alloc_index),
+      .enq_class    (enq_class),
+      .pop_valid    (pop_valid),
+      .pop_class    (pop_class),
+      .pop_index    (pop_index),
+      .class_ready  (class_ready),
+      .release_valid(release_valid),
+      .release_index(release_index),
+      .free_count   (free_count)
+  );
+
+  bind nt_egress_bank_arb nt_egress_read_check #(
+      .NUM_READERS(NUM_READERS),
+      .KEY_W      (KEY_W)
+  ) read_check (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .req_valid (req_valid),
+      .req_cell  (req_cell),
+      .req_key   (req_key),
+      .grant     (grant),
+      .enable    (enable),
+      .bank_valid(bank_valid),
+      .bank_cell (bank_cell)
+  );
+
+  bind nt_egress_read_count nt_egress_count_check count_check (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .read_valid   (read_valid),
+      .clear_done   (clear_done),
+      .update_valid (update_valid),
+      .count_after  (count_after),
+      .stage1_copies(stage1_copies),
+      .stage1_served(stage1_served)
+  );
+
+  bind nt_egress_reader nt_egress_reader_check #(
+      .NUM_BANKS(NUM_BANKS)
+  ) reader_check (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .grant      (grant),
+      .in_flight  (in_flight),
+      .rsp_hit    (rsp_hit),
+      .load       (load),
+      .read_active(read_active),
+      .frame_count(frame_count),
+      .frame_done (frame_done)
+  );
+
+endmodule

@@ -1,0 +1,128 @@
+module nt_egress_queue
+  import nt_pkg::*;
+#(
+    localparam int COUNT_W   = DESC_W + 1,
+    localparam int DESC_BITS = $bits(desc_t)
+) (
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      enq_valid,
+    input  tclass_t                   enq_class,
+    input  desc_t                     enq_desc,
+    output logic                      desc_avail,
+    output logic    [NUM_CLASSES-1:0] class_ready,
+    input  logic                      pop_valid,
+    input  tclass_t                   pop_class,
+    output desc_t                     pop_desc
+);
+
+  logic    [ DESC_W-1:0] head             [NUM_CLASSES];
+  logic    [ DESC_W-1:0] tail             [NUM_CLASSES];
+  logic    [COUNT_W-1:0] count            [NUM_CLASSES];
+  logic                  head_fetch;
+  tclass_t               head_fetch_class;
+
+  logic                  alloc_ok;
+  logic    [ DESC_W-1:0] alloc_index;
+  logic                  release_valid;
+  logic    [ DESC_W-1:0] release_index;
+  logic    [COUNT_W-1:0] free_count;
+  logic                  enq_write;
+  logic    [ DESC_W-1:0] link_read_data;
+  logic    [ DESC_W-1:0] pop_index;
+  logic                  same_class;
+
+  assign enq_write  = enq_valid && alloc_ok;
+  assign pop_index  = head[pop_class];
+  assign same_class = enq_write && pop_valid && enq_class == pop_class;
+
+  nt_egress_desc_free u_free (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .alloc        (enq_valid),
+      .alloc_ok     (alloc_ok),
+      .alloc_index  (alloc_index),
+      .release_valid(release_valid),
+      .release_index(release_index),
+      .free_count   (free_count)
+  );
+
+  assign desc_avail = free_count >= COUNT_W'(4);
+
+  // descriptors and their links
+  nt_ram_1r1w #(
+      .DEPTH(DESC_PER_PORT),
+      .WIDTH(DESC_BITS)
+  ) u_desc_ram (
+      .clk         (clk),
+      .write_enable(enq_write),
+      .write_addr  (alloc_index),
+      .write_data  (enq_desc),
+      .read_enable (pop_valid),
+      .read_addr   (pop_index),
+      .read_data   (pop_desc)
+  );
+
+  nt_ram_1r1w #(
+      .DEPTH(DESC_PER_PORT),
+      .WIDTH(DESC_W)
+  ) u_link_ram (
+      .clk         (clk),
+      .write_enable(enq_write && count[enq_class] != '0),
+      .write_addr  (tail[enq_class]),
+      .write_data  (alloc_index),
+      .read_enable (pop_valid),
+      .read_addr   (pop_index),
+      .read_data   (link_read_data)
+  );
+
+  // the popped index returns to the free list once its entry has been read
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      release_valid <= 1'b0;
+    end else begin
+      release_valid <= pop_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop_valid) begin
+      release_index <= pop_index;
+    end
+  end
+
+  // class lists
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_fetch <= 1'b0;
+      head_fetch_class <= '0;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        count[c] <= '0;
+      end
+    end else begin
+      head_fetch <= pop_valid && count[pop_class] > COUNT_W'(1);
+      head_fetch_class <= pop_class;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        count[c] <= count[c] + COUNT_W'(enq_write && enq_class == tclass_t'(c))
+            - COUNT_W'(pop_valid && pop_class == tclass_t'(c));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_fetch) begin
+      head[head_fetch_class] <= link_read_data;
+    end
+    if (enq_write) begin
+      tail[enq_class] <= alloc_index;
+      if (count[enq_class] == '0 || (same_class && count[enq_class] == COUNT_W'(1))) begin
+        head[enq_class] <= alloc_index;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_ready
+    assign class_ready[c] = count[c] != '0 && !(head_fetch && head_fetch_class == tclass_t'(c));
+  end
+
+endmodule

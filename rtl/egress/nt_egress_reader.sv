@@ -1,0 +1,382 @@
+module nt_egress_reader
+  import nt_pkg::*;
+#(
+    parameter int NUM_BANKS = 4,
+    parameter int START_CELLS = 3,
+    parameter bit PREEMPTABLE = 1'b0,
+    parameter int KEY_W = 7,
+    localparam int SLOTS = 5,
+    localparam int SLOT_W = 3,
+    localparam int SEQ_W = 8,
+    localparam int WORD_INDEX_W = 9,
+    localparam int NB_W = (NUM_BANKS <= 2) ? 1 : $clog2(NUM_BANKS)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // scheduler
+    input  logic    load,
+    input  desc_t   load_desc,
+    input  tclass_t load_class,
+    input  logic    load_discard,
+    output logic    want_frame,
+    output logic    want_discard,
+
+    // bank reads
+    output logic  [NUM_BANKS-1:0]                req_valid,
+    output cell_t [NUM_BANKS-1:0]                req_cell,
+    output logic  [NUM_BANKS-1:0][    KEY_W-1:0] req_key,
+    output logic  [          3:0]                req_copies,
+    input  logic  [NUM_BANKS-1:0]                grant,
+    input  logic  [NUM_BANKS-1:0]                rsp_hit,
+    input  logic  [NUM_BANKS-1:0][CELL_BITS-1:0] rsp_data,
+    input  cell_t [NUM_BANKS-1:0]                rsp_link,
+
+    // credit
+    output logic                        credit_valid,
+    output tclass_t                     credit_class,
+    output logic    [FRAME_CELLS_W-1:0] credit_cells,
+
+    // editor
+    output logic                          frame_valid,
+    output logic      [        LEN_W-1:0] frame_length,
+    output logic      [       PORT_W-1:0] frame_src_port,
+    output ptp_time_t                     frame_ts,
+    output edit_t                         frame_edit,
+    output logic                          start_ok,
+    input  logic      [ WORD_INDEX_W-1:0] word_index,
+    output logic      [             63:0] word_lo,
+    output logic      [             31:0] word_hi,
+    output logic                          word_lo_present,
+    output logic                          word_hi_present,
+    input  logic                          in_frame,
+    input  logic                          held,
+    input  logic                          out_free,
+    input  logic      [FRAME_CELLS_W-1:0] cells_consumed,
+    input  logic                          frame_done
+);
+
+  localparam logic [KEY_W-1:0] DISCARD_KEY = '1;
+
+  typedef struct packed {
+    desc_t            desc;
+    logic [SEQ_W-1:0] base;
+  } frame_entry_t;
+
+  // read side
+  logic                             read_active;
+  logic                             read_discard;
+  tclass_t                          read_class;
+  logic         [FRAME_CELLS_W-1:0] read_cells;
+  logic         [        SEQ_W-1:0] read_base;
+  logic         [              3:0] read_copies;
+  logic         [FRAME_CELLS_W-1:0] read_done_cells;
+  logic         [        SEQ_W-1:0] alloc_seq;
+  logic         [       SLOT_W-1:0] alloc_slot;
+
+  logic         [  FRAME_CELLS_W:0] next_cell       [NUM_BANKS];
+  cell_t                            next_addr       [NUM_BANKS];
+  logic         [    NUM_BANKS-1:0] in_flight;
+  logic         [       SLOT_W-1:0] next_slot       [NUM_BANKS];
+  logic         [       SLOT_W-1:0] in_flight_slot  [NUM_BANKS];
+  logic         [    NUM_BANKS-1:0] in_flight_link;
+
+  // cell ring: the cell being sent and four more
+  logic         [        SLOTS-1:0] slot_valid;
+  logic         [    CELL_BITS-1:0] slot_data       [    SLOTS];
+  logic         [        SEQ_W-1:0] oldest;
+  logic         [       SLOT_W-1:0] oldest_slot;
+
+  // frames waiting for or in transmission
+  frame_entry_t                     frame_entry     [        2];
+  logic         [              1:0] frame_count;
+
+  assign want_discard = !read_active;
+  assign want_frame   = !read_active && (frame_count == 2'd0 || (frame_count == 2'd1 && in_frame));
+
+  // ring slot arithmetic modulo five, stepping at most five at a time
+  function automatic logic [SLOT_W-1:0] slot_add(input logic [SLOT_W-1:0] slot,
+                                                 input logic [SLOT_W-1:0] step);
+    logic [SLOT_W:0] sum;
+    sum = {1'b0, slot} + {1'b0, step};
+    return (sum >= (SLOT_W + 1)'(SLOTS)) ? SLOT_W'(sum - (SLOT_W + 1)'(SLOTS)) : SLOT_W'(sum);
+  endfunction
+
+  // a cell count modulo five from the residues of its bit weights (1, 2, 4, 3, 1, 2, 4)
+  function automatic logic [SLOT_W-1:0] cells_mod_slots(input logic [FRAME_CELLS_W-1:0] cells);
+    logic [4:0] sum;
+    sum = 5'(cells[0]) + 5'({cells[1], 1'b0}) + 5'({cells[2], 2'b00}) + 5'({cells[3], cells[3]})
+        + 5'(cells[4]) + 5'({cells[5], 1'b0}) + 5'({cells[6], 2'b00});
+    if (sum >= 5'd15) sum = sum - 5'd15;
+    else if (sum >= 5'd10) sum = sum - 5'd10;
+    else if (sum >= 5'd5) sum = sum - 5'd5;
+    return SLOT_W'(sum);
+  endfunction
+
+  function automatic logic [SLOT_W-1:0] slot_age(input logic [SLOT_W-1:0] slot,
+                                                 input logic [SLOT_W-1:0] first);
+    return (slot >= first) ? slot - first : slot + SLOT_W'(SLOTS) - first;
+  endfunction
+
+  // requests
+  logic [NUM_BANKS-1:0] rsp_taken;
+  logic [          1:0] words_in_cell;
+
+  // only cells of the frame on the wire carry a deadline, from the cycle its sop is loaded;
+  // the next frame's cells and a frame its MAC holds wait like a frame not started
+  logic                 sending;
+
+  assign sending = (in_frame ? !held : start_ok && out_free) && read_base == frame_entry[0].base;
+  assign rsp_taken = rsp_hit & in_flight;
+  assign words_in_cell = in_frame ? word_index[1:0] : 2'd0;
+  assign req_copies = read_copies;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_request
+    logic [SEQ_W-1:0] seq;
+    logic [SEQ_W-1:0] distance;
+    logic [      4:0] words_ahead;
+
+    assign seq = read_base + next_cell[b];
+    assign distance = seq - oldest;
+    assign words_ahead = {distance[2:0], 2'b00} - {3'b000, words_in_cell};
+
+    assign req_valid[b] = read_active && !in_flight[b]
+        && next_cell[b] < {1'b0, read_cells} && (read_discard || distance < SEQ_W'(SLOTS));
+    assign req_cell[b] = next_addr[b];
+    assign req_key[b] = read_discard ? DISCARD_KEY
+        : sending ? {1'b0, words_ahead, PREEMPTABLE}
+        : {1'b1, PREEMPTABLE, 5'b00000};
+  end
+
+  // cell number of a frame's first cell in bank b
+  function automatic logic [NB_W-1:0] bank_offset(input logic [NB_W-1:0] bank,
+                                                  input logic [NB_W-1:0] first);
+    logic [NB_W-1:0] offset;
+    offset = bank - first;
+    return offset;
+  endfunction
+
+  // read side control
+  logic [FRAME_CELLS_W-1:0] hits_now;
+  logic                     read_finish;
+
+  always_comb begin
+    hits_now = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      hits_now = hits_now + FRAME_CELLS_W'(rsp_taken[b]);
+    end
+  end
+
+  assign read_finish = read_active && read_done_cells + hits_now == read_cells;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_active <= 1'b0;
+      read_discard <= 1'b0;
+      alloc_seq <= '0;
+      alloc_slot <= '0;
+      in_flight <= '0;
+      credit_valid <= 1'b0;
+    end else begin
+      credit_valid <= read_finish;
+      if (load) begin
+        read_active  <= 1'b1;
+        read_discard <= load_discard;
+        // the next frame's cells follow this one's in the ring
+        if (!load_discard) begin
+          alloc_seq  <= alloc_seq + SEQ_W'(load_desc.frame.cells);
+          alloc_slot <= slot_add(alloc_slot, cells_mod_slots(load_desc.frame.cells));
+        end
+      end else if (read_finish) begin
+        read_active <= 1'b0;
+      end
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (grant[b]) begin
+          in_flight[b] <= 1'b1;
+        end else if (rsp_taken[b]) begin
+          in_flight[b] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_finish) begin
+      credit_class <= read_class;
+      credit_cells <= read_cells;
+    end
+    if (load) begin
+      read_class <= load_class;
+      read_cells <= load_desc.frame.cells;
+      read_base <= alloc_seq;
+      read_copies <= load_desc.copies;
+      read_done_cells <= '0;
+    end else begin
+      read_done_cells <= read_done_cells + hits_now;
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (load) begin
+        next_cell[b] <= (FRAME_CELLS_W + 1)'(bank_offset(
+            NB_W'(b), load_desc.frame.first_bank[NB_W-1:0]
+        ));
+        next_addr[b] <= load_desc.frame.first_cell[b];
+        next_slot[b] <= slot_add(
+            alloc_slot, SLOT_W'(bank_offset(NB_W'(b), load_desc.frame.first_bank[NB_W-1:0]))
+        );
+      end else if (grant[b]) begin
+        next_cell[b] <= next_cell[b] + (FRAME_CELLS_W + 1)'(NUM_BANKS);
+        next_slot[b] <= slot_add(next_slot[b], SLOT_W'(NUM_BANKS));
+      end
+      if (grant[b]) begin
+        in_flight_slot[b] <= next_slot[b];
+        in_flight_link[b] <= next_cell[b] + (FRAME_CELLS_W + 1)'(NUM_BANKS) < {1'b0, read_cells};
+      end
+      if (rsp_taken[b] && in_flight_link[b]) begin
+        next_addr[b] <= rsp_link[b];
+      end
+    end
+  end
+
+  // frame list
+  logic frame_push;
+
+  assign frame_push = load && !load_discard;
+  assign frame_valid = frame_count != 2'd0;
+  assign frame_length = frame_entry[0].desc.length;
+  assign frame_src_port = frame_entry[0].desc.src_port;
+  assign frame_ts = frame_entry[0].desc.ts;
+  assign frame_edit = frame_entry[0].desc.edit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      frame_count <= '0;
+    end else begin
+      frame_count <= frame_count + 2'(frame_push) - 2'(frame_done);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (frame_done) begin
+      frame_entry[0] <= frame_entry[1];
+    end
+    if (frame_push) begin
+      if (frame_count == 2'd0 || (frame_count == 2'd1 && frame_done)) begin
+        frame_entry[0] <= '{desc: load_desc, base: alloc_seq};
+      end else begin
+        frame_entry[1] <= '{desc: load_desc, base: alloc_seq};
+      end
+    end
+  end
+
+  // ring release
+  logic [SEQ_W-1:0] head_base;
+  logic [SEQ_W-1:0] next_oldest;
+  logic [SEQ_W-1:0] released;
+
+  assign head_base = frame_entry[0].base;
+  assign next_oldest = frame_done ? head_base + SEQ_W'(frame_entry[0].desc.frame.cells)
+      : in_frame ? head_base + SEQ_W'(cells_consumed) : oldest;
+  assign released = next_oldest - oldest;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      oldest <= '0;
+      oldest_slot <= '0;
+      slot_valid <= '0;
+    end else begin
+      oldest <= next_oldest;
+      oldest_slot <= slot_add(oldest_slot, SLOT_W'(released));
+      for (int s = 0; s < SLOTS; s++) begin
+        if (SEQ_W'(slot_age(SLOT_W'(s), oldest_slot)) < released) begin
+          slot_valid[s] <= 1'b0;
+        end
+      end
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        for (int s = 0; s < SLOTS; s++) begin
+          if (rsp_taken[b] && !read_discard && in_flight_slot[b] == SLOT_W'(s)) begin
+            slot_valid[s] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot
+    logic                 write;
+    logic [CELL_BITS-1:0] write_data;
+
+    always_comb begin
+      write = 1'b0;
+      write_data = rsp_data[0];
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (rsp_taken[b] && in_flight_slot[b] == SLOT_W'(s)) begin
+          write = !read_discard;
+          write_data = rsp_data[b];
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (write) begin
+        slot_data[s] <= write_data;
+      end
+    end
+  end
+
+  // start threshold
+  logic [SLOTS-1:0] start_needed;
+
+  always_comb begin
+    start_needed = '0;
+    for (int k = 0; k < START_CELLS; k++) begin
+      if (FRAME_CELLS_W'(k) < frame_entry[0].desc.frame.cells) begin
+        for (int s = 0; s < SLOTS; s++) begin
+          if (slot_add(oldest_slot, SLOT_W'(k)) == SLOT_W'(s)) begin
+            start_needed[s] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assign start_ok = frame_valid && !in_frame && oldest == head_base
+      && (start_needed & ~slot_valid) == '0;
+
+  // word reads for the editor, whose cells sit at most two past the oldest
+  logic [WORD_INDEX_W-1:0] word_index_next;
+  logic [WORD_INDEX_W-3:0] oldest_cell;
+  logic [             1:0] lo_offset;
+  logic [             1:0] hi_offset;
+  logic [      SLOT_W-1:0] lo_slot;
+  logic [      SLOT_W-1:0] hi_slot;
+  logic [   CELL_BITS-1:0] lo_cell;
+  logic [   CELL_BITS-1:0] hi_cell;
+
+  assign word_index_next = word_index + 1'b1;
+  assign oldest_cell = (WORD_INDEX_W - 2)'(oldest - head_base);
+  assign lo_offset = 2'(word_index[WORD_INDEX_W-1:2] - oldest_cell);
+  assign hi_offset = 2'(word_index_next[WORD_INDEX_W-1:2] - oldest_cell);
+  assign lo_slot = slot_add(oldest_slot, {1'b0, lo_offset});
+  assign hi_slot = slot_add(oldest_slot, {1'b0, hi_offset});
+
+  always_comb begin
+    word_lo_present = 1'b0;
+    word_hi_present = 1'b0;
+    lo_cell = slot_data[0];
+    hi_cell = slot_data[0];
+    for (int s = 0; s < SLOTS; s++) begin
+      if (lo_slot == SLOT_W'(s)) begin
+        word_lo_present = slot_valid[s];
+        lo_cell = slot_data[s];
+      end
+      if (hi_slot == SLOT_W'(s)) begin
+        word_hi_present = slot_valid[s];
+        hi_cell = slot_data[s];
+      end
+    end
+  end
+
+  assign word_lo = lo_cell[64*word_index[1:0]+:64];
+  assign word_hi = hi_cell[64*word_index_next[1:0]+:32];
+
+endmodule

@@ -1,0 +1,74 @@
+module nt_sched
+  import nt_pkg::*;
+#(
+    parameter bit HAS_PREEMPTABLE = 1'b1
+) (
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      tx_enable,
+    input  logic    [NUM_CLASSES-1:0] preemptable_classes,
+    input  logic                      link_fault,
+    input  logic    [NUM_CLASSES-1:0] class_ready,
+    output logic                      pop_valid,
+    output tclass_t                   pop_class,
+    input  desc_t                     pop_desc,
+    input  logic    [            1:0] want_frame,
+    input  logic    [            1:0] want_discard,
+    output logic    [            1:0] load,
+    output desc_t                     load_desc,
+    output tclass_t                   load_class,
+    output logic                      load_discard,
+    output logic                      drop_link
+);
+
+  localparam int EXPRESS = 0;
+  localparam int PREEMPTABLE = 1;
+
+  function automatic tclass_t highest(input logic [NUM_CLASSES-1:0] classes);
+    tclass_t result = '0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (classes[c]) begin
+        result = tclass_t'(c);
+      end
+    end
+    return result;
+  endfunction
+
+  logic [NUM_CLASSES-1:0] express_ready;
+  logic [NUM_CLASSES-1:0] preemptable_ready;
+  logic [            1:0] can_take;
+  logic [            1:0] picked;
+  logic                   pick_express;
+  logic                   pick_preemptable;
+
+  assign express_ready = HAS_PREEMPTABLE ? class_ready & ~preemptable_classes : class_ready;
+  assign preemptable_ready = HAS_PREEMPTABLE ? class_ready & preemptable_classes : '0;
+
+  // a reader picked last cycle still shows its request until the load lands
+  assign can_take = (link_fault ? want_discard : want_frame) & ~picked & {2{tx_enable}};
+
+  assign pick_express = can_take[EXPRESS] && express_ready != '0;
+  assign pick_preemptable = !pick_express && can_take[PREEMPTABLE] && preemptable_ready != '0;
+
+  assign pop_valid = pick_express || pick_preemptable;
+  assign pop_class = pick_express ? highest(express_ready) : highest(preemptable_ready);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      picked <= '0;
+      load_discard <= 1'b0;
+      load_class <= '0;
+    end else begin
+      picked <= {pick_preemptable, pick_express};
+      if (pop_valid) begin
+        load_discard <= link_fault;
+        load_class   <= pop_class;
+      end
+    end
+  end
+
+  assign load = picked;
+  assign load_desc = pop_desc;
+  assign drop_link = picked != '0 && load_discard;
+
+endmodule
