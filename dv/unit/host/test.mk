@@ -6,7 +6,7 @@ host_FILES = -f $(RTL_DIR)/pkg/pkg.f $(RTL_DIR)/if/nt_time_if.sv $(RTL_DIR)/if/n
 $(eval $(call unit_test,host))
 
 # the same bench under the second simulator
-host_poppy_TOP = $(host_TOP)
-host_poppy_FILES = $(host_FILES)
-host_poppy_SIM = poppy
-$(eval $(call unit_test,host_poppy))
+host_sim2_TOP = $(host_TOP)
+host_sim2_FILES = $(host_FILES)
+host_sim2_SIM = sim2
+$(eval $(call unit_test,host_sim2))

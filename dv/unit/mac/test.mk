@@ -5,9 +5,9 @@ mac_port_TIMEOUT = 600
 $(eval $(call unit_test,mac_port))
 
 # the same bench under the second simulator
-mac_port_poppy_TOP = $(mac_port_TOP)
-mac_port_poppy_FILES = $(mac_port_FILES)
-mac_port_poppy_FLAGS = $(mac_port_FLAGS)
-mac_port_poppy_TIMEOUT = $(mac_port_TIMEOUT)
-mac_port_poppy_SIM = poppy
-$(eval $(call unit_test,mac_port_poppy))
+mac_port_sim2_TOP = $(mac_port_TOP)
+mac_port_sim2_FILES = $(mac_port_FILES)
+mac_port_sim2_FLAGS = $(mac_port_FLAGS)
+mac_port_sim2_TIMEOUT = $(mac_port_TIMEOUT)
+mac_port_sim2_SIM = sim2
+$(eval $(call unit_test,mac_port_sim2))

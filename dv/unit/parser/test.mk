@@ -6,7 +6,7 @@ parser_FILES = -f $(RTL_DIR)/pkg/pkg.f $(RTL_DIR)/chan/nt_parser_capture.sv \
 $(eval $(call unit_test,parser))
 
 # the same bench under the second simulator
-parser_poppy_TOP = $(parser_TOP)
-parser_poppy_FILES = $(parser_FILES)
-parser_poppy_SIM = poppy
-$(eval $(call unit_test,parser_poppy))
+parser_sim2_TOP = $(parser_TOP)
+parser_sim2_FILES = $(parser_FILES)
+parser_sim2_SIM = sim2
+$(eval $(call unit_test,parser_sim2))

@@ -3,7 +3,7 @@ time_base_FILES = -f $(RTL_DIR)/pkg/pkg.f -f $(RTL_DIR)/if/if.f $(RTL_DIR)/time/
 $(eval $(call unit_test,time_base))
 
 # the same bench under the second simulator
-time_base_poppy_TOP = $(time_base_TOP)
-time_base_poppy_FILES = $(time_base_FILES)
-time_base_poppy_SIM = poppy
-$(eval $(call unit_test,time_base_poppy))
+time_base_sim2_TOP = $(time_base_TOP)
+time_base_sim2_FILES = $(time_base_FILES)
+time_base_sim2_SIM = sim2
+$(eval $(call unit_test,time_base_sim2))

@@ -1,0 +1,64 @@
+# every check runs even after one has failed
+MAKEFLAGS += --keep-going
+
+RTL_DIR ?= rtl
+TOP = nt_bridge
+
+include tools/tools.mk
+include dv/unit.mk
+
+# parameter sets checked by lint and elab
+BUILDS = default min max
+PARAMS_default = NUM_PORTS=8 STREAM_TABLE_SIZE=4096 METER_COUNT=1024 FRER_HISTORY=32 GCL_DEPTH=64
+PARAMS_min = NUM_PORTS=4 STREAM_TABLE_SIZE=1024 METER_COUNT=256 FRER_HISTORY=2 GCL_DEPTH=16
+PARAMS_max = NUM_PORTS=8 STREAM_TABLE_SIZE=8192 METER_COUNT=4096 FRER_HISTORY=32 GCL_DEPTH=256
+
+DESIGN_F = $(RTL_DIR)/nt_bridge.f
+CHECK_F = $(RTL_DIR)/check/check.f
+LINT_CFG = $(RTL_DIR)/lint.vlt
+
+# slang elaborates a bind only inside an instantiated module, so bind modules are extra tops
+BIND_TOPS = $(basename $(notdir $(shell grep -h '_bind\.sv' $(CHECK_F))))
+
+CHECK = dv/scripts/check
+
+TESTS :=
+include $(sort $(wildcard dv/unit/*/test.mk)) $(wildcard dv/top/test.mk)
+
+.PHONY: help lint elab test mutants model clean
+
+help:
+	@echo "make lint      Verilator and slang on the default, min and max builds"
+	@echo "make elab      synthesis lint of the same builds"
+	@echo "make test      every registered test (TESTS=name.. for a subset)"
+	@echo "make test-NAME one test, built in build/NAME/"
+	@echo "make mutants   mutation runs of the enabled units"
+	@echo "make model     Murphi models (not part of CI)"
+
+lint: $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b))
+
+lint-verilator-%:
+	@$(CHECK) $@ verilator --lint-only -Wall $(LINT_CFG) --top-module $(TOP) \
+	  $(addprefix -G,$(PARAMS_$*)) -f $(DESIGN_F) -f $(CHECK_F)
+
+lint-slang-%:
+	@$(CHECK) $@ slang -Wextra -Werror $(addprefix --top ,$(TOP) $(BIND_TOPS)) \
+	  $(addprefix -G ,$(PARAMS_$*)) -f $(DESIGN_F) -f $(CHECK_F)
+
+elab: $(foreach b,$(BUILDS),elab-$(b))
+
+elab-%:
+	@$(CHECK) $@ $(call synth_lint,$(TOP),$(PARAMS_$*),$(DESIGN_F))
+
+test:
+	@TEST_LOG_DIR=$(TEST_BUILD)/test dv/scripts/run_tests $(if $(filter file,$(origin TESTS)),--all) \
+	  $(foreach t,$(TESTS),$(t):$(or $($(t)_TIMEOUT),$(TEST_TIMEOUT)))
+
+mutants:
+	@dv/scripts/mutants_run
+
+model:
+	@$(MAKE) --no-print-directory -C model
+
+clean:
+	rm -rf build
