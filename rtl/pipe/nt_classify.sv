@@ -1,41 +1,380 @@
 module nt_classify
   import nt_pkg::*;
+  import nt_classify_pkg::*;
 #(
     parameter int NUM_PORTS = 8,
+    // the stream identification, filter, gate, meter and recovery stages that take these are
+    // not built yet, and their cycles pass the record unchanged
+    /* verilator lint_off UNUSEDPARAM */
     parameter int STREAM_TABLE_SIZE = 4096,
     parameter int METER_COUNT = 1024,
     parameter int FRER_HISTORY = 32,
     parameter int GCL_DEPTH = 64,
+    /* verilator lint_on UNUSEDPARAM */
+    // kept for the port list of the top level
+    /* verilator lint_off UNUSEDPARAM */
     localparam int NUM_CHANNELS = 2 * NUM_PORTS + 1
+    /* verilator lint_on UNUSEDPARAM */
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  cfg_t                        cfg,
-    nt_time_if.sink                     time_in,
-    nt_req_if.sink                      req,
-    nt_verdict_if.source                verdict,
-    nt_admit_if.client                  admit,
-    nt_enq_if.source                    enq,
-    nt_tbl_cmd_if.server                tbl,
-    output port_cnt_ev_t [MAX_DEST-1:0] cnt_ev,
-    output logic                        clear_done
+    input  logic                               clk,
+    input  logic                               rst_n,
+    // every unit reads its own fields of the configuration
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cfg_t                               cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // timestamps arrive with each request, so the pipeline reads no time of its own yet
+    /* verilator lint_off UNUSEDSIGNAL */
+           nt_time_if.sink                     time_in,
+    /* verilator lint_on UNUSEDSIGNAL */
+           nt_req_if.sink                      req,
+           nt_verdict_if.source                verdict,
+           nt_admit_if.client                  admit,
+           nt_enq_if.source                    enq,
+           nt_tbl_cmd_if.server                tbl,
+    output port_cnt_ev_t        [MAX_DEST-1:0] cnt_ev,
+    output logic                               clear_done
 );
-  assign req.ready = '0;
-  assign verdict.valid = 1'b0;
-  assign verdict.result = '0;
-  assign admit.req_valid = 1'b0;
-  assign admit.req_dest = '0;
-  assign admit.req_class = '0;
-  assign admit.req_cells = '0;
-  assign enq.valid = 1'b0;
-  assign enq.dest = '0;
-  assign enq.tclass = '0;
-  assign enq.desc = '0;
-  assign tbl.req_ready = 1'b1;
-  assign tbl.rsp_valid = 1'b0;
-  assign tbl.rsp_status = TBL_OK;
-  assign tbl.rsp_index = '0;
-  assign tbl.rsp_data = '0;
-  assign cnt_ev = '0;
-  assign clear_done = 1'b1;
+
+  localparam int REC_W = $bits(pipe_rec_t);
+  localparam int DECISION_W = $bits(decision_t);
+
+  typedef struct packed {
+    pipe_rec_t  rec;
+    mac_addr_t  da;
+    mac_addr_t  sa;
+    logic       tag_present;
+    vid_t       tag_vid;
+    logic [2:0] tag_pcp;
+    logic       tag_dei;
+  } pick_rec_t;
+
+  // arbitration
+  logic               pick_valid;
+  // parse fields for stream identification are not read until that stage is built
+  /* verilator lint_off UNUSEDSIGNAL */
+  ingress_req_t       pick_req;
+  /* verilator lint_on UNUSEDSIGNAL */
+  maint_op_t          op;
+  logic               fdb_rsp_valid;
+  tbl_rsp_t           fdb_rsp;
+  logic               vlan_rsp_valid;
+  tbl_rsp_t           vlan_rsp;
+  logic               fdb_clear_done;
+  logic               vlan_clear_done;
+
+  // stage records
+  logic               s1_valid;
+  pick_rec_t          s1;
+  maint_op_t          s1_op;
+  /* verilator lint_off UNUSEDSIGNAL */
+  port_cfg_t          s1_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic               s1_learn;
+  vid_t               frame_vid;
+  logic         [2:0] frame_pcp;
+  logic               frame_dei;
+  pipe_rec_t          c1_rec;
+  logic               s2_valid;
+  pipe_rec_t          s2_rec;
+  logic               s4_valid;
+  pipe_rec_t          s4_rec;
+  pipe_rec_t          c4_rec;
+  logic               vlan_frame_drop;
+  logic               vlan_drop;
+  port_mask_t         vlan_member;
+  port_mask_t         vlan_untagged;
+  logic               da_hit;
+  port_mask_t         da_mask;
+  logic               s7_valid;
+  pipe_rec_t          s7_rec;
+  logic               s10_valid;
+  pipe_rec_t          s10_rec;
+  logic               s13_valid;
+  pipe_rec_t          s13_rec;
+  logic               s14_valid;
+  decision_t          s14;
+  logic               s16_valid;
+  decision_t          s16;
+  port_mask_t         admitted;
+  logic               admission_refused;
+
+  nt_ingress_arb #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_arb (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .req       (req),
+      .pick_valid(pick_valid),
+      .pick_req  (pick_req)
+  );
+
+  nt_maint_sched u_maint (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg           (cfg),
+      .init_done     (clear_done),
+      .slot_free     (!pick_valid),
+      .tbl           (tbl),
+      .op            (op),
+      .fdb_rsp_valid (fdb_rsp_valid),
+      .fdb_rsp       (fdb_rsp),
+      .vlan_rsp_valid(vlan_rsp_valid),
+      .vlan_rsp      (vlan_rsp)
+  );
+
+  // cycle 0: the picked request or the maintenance operation of the slot
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+      s1_op <= '0;
+    end else begin
+      s1_valid <= pick_valid;
+      s1_op <= op;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s1.rec <= '0;
+    s1.rec.channel <= pick_req.channel;
+    s1.rec.port <= pick_req.port;
+    s1.rec.frame <= pick_req.frame;
+    s1.rec.length <= pick_req.status.length;
+    s1.rec.ts <= pick_req.ts;
+    s1.rec.host <= pick_req.host;
+    s1.rec.rx_error <= pick_req.status.err != RX_OK;
+    s1.rec.nobuf <= pick_req.frame.nobuf;
+    s1.rec.directed <= pick_req.port == PORT_W'(HOST_PORT) && pick_req.host.directed != '0;
+    s1.rec.link_local <= pick_req.parse.da[47:4] == 44'h0180_C200_000;
+    s1.rec.ptp <= pick_req.parse.ptp;
+    s1.rec.stag_in <= pick_req.parse.stag;
+    s1.rec.ptp_event <= pick_req.parse.ptp && pick_req.parse.ptp_msg_type < 4'd4;
+    s1.rec.ptp_udp <= pick_req.parse.ptp_udp;
+    s1.rec.ptp_ipv6 <= pick_req.parse.ptp_udp && pick_req.parse.ipv6;
+    s1.rec.ptp_offset <= pick_req.parse.ptp_offset;
+    s1.rec.ptp_trailer <= pick_req.parse.ptp_trailer;
+    s1.da <= pick_req.parse.da;
+    s1.sa <= pick_req.parse.sa;
+    // an S-tag first makes the frame untagged for forwarding
+    s1.tag_present <= pick_req.parse.ctag && !pick_req.parse.stag;
+    s1.tag_vid <= pick_req.parse.vid;
+    s1.tag_pcp <= pick_req.parse.pcp;
+    s1.tag_dei <= pick_req.parse.dei;
+  end
+
+  // cycle 1: VLAN classification, set indices, learning rules known so far
+  assign s1_cfg = port_config(cfg, s1.rec.port);
+  assign s1_learn = s1.rec.port < PORT_W'(NUM_PORTS) && s1_cfg.learn_enable &&
+      cfg.fdb_learn_enable && !s1.sa[40] && !s1.rec.rx_error && !s1.rec.nobuf &&
+      !s1.rec.link_local && !(s1.rec.ptp && s1_cfg.trap_ptp);
+
+  nt_vlan #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_vlan (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg         (cfg),
+      .in_valid    (s1_valid),
+      .in_port     (s1.rec.port),
+      .in_tagged   (s1.tag_present),
+      .in_tag_vid  (s1.tag_vid),
+      .in_tag_pcp  (s1.tag_pcp),
+      .in_tag_dei  (s1.tag_dei),
+      .in_directed (s1.rec.directed),
+      .frame_vid   (frame_vid),
+      .frame_pcp   (frame_pcp),
+      .frame_dei   (frame_dei),
+      .in_op       (s1_op),
+      .frame_drop  (vlan_frame_drop),
+      .out_drop    (vlan_drop),
+      .out_member  (vlan_member),
+      .out_untagged(vlan_untagged),
+      .rsp_valid   (vlan_rsp_valid),
+      .rsp         (vlan_rsp),
+      .clear_done  (vlan_clear_done)
+  );
+
+  nt_fdb u_fdb (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (s1_valid),
+      .in_port   (s1.rec.port),
+      .in_vid    (frame_vid),
+      .in_da     (s1.da),
+      .in_sa     (s1.sa),
+      .in_learn  (s1_learn),
+      .in_op     (s1_op),
+      .vlan_drop (vlan_frame_drop),
+      .da_hit    (da_hit),
+      .da_mask   (da_mask),
+      .rsp_valid (fdb_rsp_valid),
+      .rsp       (fdb_rsp),
+      .clear_done(fdb_clear_done)
+  );
+
+  assign clear_done = fdb_clear_done && vlan_clear_done;
+
+  always_comb begin
+    c1_rec = s1.rec;
+    c1_rec.tagged_in = s1.tag_present;
+    c1_rec.vid = frame_vid;
+    c1_rec.pcp = frame_pcp;
+    c1_rec.dei = frame_dei;
+  end
+
+  // cycles 2 and 3: table reads
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s2_valid <= 1'b0;
+    end else begin
+      s2_valid <= s1_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s2_rec <= c1_rec;
+  end
+
+  nt_pipe_delay #(
+      .WIDTH(REC_W),
+      .DEPTH(2)
+  ) u_lookup_delay (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (s2_valid),
+      .in_data  (s2_rec),
+      .out_valid(s4_valid),
+      .out_data (s4_rec)
+  );
+
+  // cycle 4: lookup results join the record
+  // A discarded frame carries its flag to the later stages, so it takes no meter tokens and marks
+  // no sequence number as seen.
+  always_comb begin
+    c4_rec = s4_rec;
+    c4_rec.vlan_drop = vlan_drop;
+    c4_rec.member = vlan_member;
+    c4_rec.untagged = vlan_untagged;
+    c4_rec.da_hit = da_hit;
+    c4_rec.da_mask = da_mask;
+    c4_rec.discard = s4_rec.rx_error || s4_rec.nobuf || vlan_drop;
+  end
+
+  // cycles 4 to 6: stream identification
+  nt_pipe_delay #(
+      .WIDTH(REC_W),
+      .DEPTH(3)
+  ) u_stream_id_stages (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (s4_valid),
+      .in_data  (c4_rec),
+      .out_valid(s7_valid),
+      .out_data (s7_rec)
+  );
+
+  // cycles 7 to 9: stream filter and gate
+  nt_pipe_delay #(
+      .WIDTH(REC_W),
+      .DEPTH(3)
+  ) u_filter_gate_stages (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (s7_valid),
+      .in_data  (s7_rec),
+      .out_valid(s10_valid),
+      .out_data (s10_rec)
+  );
+
+  // cycles 10 to 12: meter and recovery
+  nt_pipe_delay #(
+      .WIDTH(REC_W),
+      .DEPTH(3)
+  ) u_meter_frer_stages (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (s10_valid),
+      .in_data  (s10_rec),
+      .out_valid(s13_valid),
+      .out_data (s13_rec)
+  );
+
+  // cycle 13: decision
+  nt_fwd_decide #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_decide (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg         (cfg),
+      .in_valid    (s13_valid),
+      .in_rec      (s13_rec),
+      .out_valid   (s14_valid),
+      .out_decision(s14)
+  );
+
+  // cycle 14: admission request, answered in cycle 16
+  assign admit.req_valid = s14_valid && s14.dest != '0;
+  assign admit.req_dest  = s14.dest;
+  assign admit.req_class = s14.tclass;
+  assign admit.req_cells = s14.desc.frame.cells;
+
+  nt_pipe_delay #(
+      .WIDTH(DECISION_W),
+      .DEPTH(2)
+  ) u_admit_delay (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (s14_valid),
+      .in_data  (s14),
+      .out_valid(s16_valid),
+      .out_data (s16)
+  );
+
+  // cycle 16: verdict and enqueue
+  assign admitted = admit.rsp_valid ? (admit.rsp_admit & s16.dest) : '0;
+  assign admission_refused = s16.dest != '0 && admitted != s16.dest;
+
+  always_comb begin
+    logic [3:0] copies;
+    copies = '0;
+    for (int port = 0; port < MAX_DEST; port++) begin
+      copies = copies + 4'(admitted[port]);
+    end
+
+    verdict.valid = s16_valid;
+    verdict.result.channel = s16.channel;
+    verdict.result.enqueue = admitted != '0;
+    verdict.result.copies = copies;
+    if (s16.reason != DROP_NONE) begin
+      verdict.result.reason = s16.reason;
+    end else if (admitted == '0) begin
+      verdict.result.reason = DROP_ADMISSION;
+    end else begin
+      verdict.result.reason = DROP_NONE;
+    end
+
+    enq.valid = s16_valid && admitted != '0;
+    enq.dest = admitted;
+    enq.tclass = s16.tclass;
+    enq.desc = s16.desc;
+    enq.desc.copies = copies;
+  end
+
+  // counters at the ingress port, one pulse a frame
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cnt_ev <= '0;
+    end else begin
+      cnt_ev <= '0;
+      for (int port = 0; port < MAX_DEST; port++) begin
+        if (s16_valid && s16.port == PORT_W'(port)) begin
+          cnt_ev[port].inc[CNT_DROP_VLAN] <= s16.count_vlan;
+          cnt_ev[port].inc[CNT_DROP_NO_BUFFER] <= s16.count_nobuf;
+          cnt_ev[port].inc[CNT_DROP_NO_DEST] <= s16.count_no_dest;
+          cnt_ev[port].inc[CNT_HOST_TRAP] <= s16.count_trap;
+          cnt_ev[port].inc[CNT_DROP_ADMISSION] <= admission_refused;
+        end
+      end
+    end
+  end
+
 endmodule

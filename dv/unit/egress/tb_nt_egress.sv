@@ -53,7 +53,7 @@ module tb_nt_egress;
       .bank_rd   (bank_rd.client),
       .free      (cell_free.source),
       .credit    (credit.source),
-      .tx        (tx.sink),
+      .tx        (tx.source),
       .link_fault(link_fault),
       .cnt_ev    (cnt_ev),
       .clear_done(clear_done)
