@@ -253,16 +253,16 @@ The decision applies these rules in order; the first that decides the frame ends
 6. a destination address found in the MAC table for the frame's VID goes to the entry's port mask;
 7. any other frame is flooded.
 
-A frame dropped by rule 1 or 2 changes no table state, so it learns nothing. Rules 6 and 7 then remove the ingress port and every port that is not a member of the VID. A frame left with no destination is dropped (``DROP_NO_DEST``). Trapped frames count in ``HOST_TRAP`` of the ingress port.
+A frame dropped by rule 1 or 2 changes no table state, so it learns nothing. A frame with a receive error is dropped by rule 1 even when it also found no buffer, and is counted only by its receive counter; a frame that found no buffer is dropped by rule 1 as well and counted in ``DROP_NO_BUFFER``. Rules 6 and 7 then remove the ingress port and every port that is not a member of the VID. A frame left with no destination is dropped (``DROP_NO_DEST``). Trapped frames count in ``HOST_TRAP`` of the ingress port.
 
 MAC table
 ---------
 
 The MAC table holds 8,192 entries in 2,048 sets of four ways. Each entry holds a MAC address, a VID, a port mask, a static flag and a hit flag. The set of a key is the exclusive-or of the 11-bit slices of the 60-bit key ``{VID, MAC}``, taken from bit 0 upward (the last slice has five bits).
 
-Learning: a frame from a network port that reaches rule 6 or 7 learns its source address in its VID when learning is enabled on the port and globally, and the source address is not a multicast address. A dynamic entry that holds the key with another port moves to the ingress port; a hit sets the entry's hit flag. A key that is missing takes the lowest free way of its set; when the set is full nothing is learned. Static entries are never learned over or aged. A learn is skipped when an earlier learn to the same set is still in flight in the pipeline, so a key is never held twice; a later frame learns it.
+Learning: a frame from a network port that reaches rule 6 or 7 learns its source address in its VID when learning is enabled on the port and globally, and the source address is not a multicast address. A dynamic entry that holds the key with another port moves to the ingress port; a hit sets the entry's hit flag. A key that is missing takes the lowest free way of its set; when the set is full nothing is learned. Static entries are never learned over or aged. A learn is skipped when either of the two slots before it wrote the same set (by a learn, a hit update, a move, a table command or an aging or flush step), so a key is never held twice; a later frame learns it. A learn sets the entry's hit flag.
 
-Aging: every ``AGING_PERIOD`` units of 256 cycles, a sweep visits every set. It removes each dynamic entry whose hit flag is clear and clears the hit flag of the others, so an entry last hit at time t is removed between one and two periods after t.
+Aging: every ``AGING_PERIOD`` units of 256 cycles, a sweep visits every set. It removes each dynamic entry whose hit flag is clear and clears the hit flag of the others, so an entry last hit at time t is removed between one and two periods after t. A period of zero stops aging.
 
 Egress tagging and class
 ------------------------
@@ -289,7 +289,7 @@ An express 64-byte frame whose last byte arrives at cycle t on an idle path star
 Registers
 =========
 
-Registers are 32 bits wide at 32-bit aligned byte addresses. Writes to read-only registers and to reserved bits are ignored, reserved bits read as zero, and an address outside the map returns ``SLVERR`` on both channels. ``wstrb`` is honoured per byte. Access types: RW read-write, RO read-only, W1C write one to clear, WO write-only (reads zero), RC read with side effect.
+Registers are 32 bits wide at 32-bit aligned byte addresses, and the two low address bits are ignored. Writes to read-only registers and to reserved bits are ignored, reserved bits read as zero, and an address outside the map returns ``SLVERR`` on both channels. ``wstrb`` is honoured per byte. A field is stored as written, so software must keep to the ranges given here. A status bit that is set by its source in the cycle software clears it stays set. Access types: RW read-write, RO read-only, W1C write one to clear, WO write-only (reads zero), RC read with side effect.
 
 Global registers
 ----------------
@@ -398,7 +398,7 @@ Time registers
      - ``TIME_CMD``
      - WO
      - 0
-     - 0 set, 1 adjust
+     - 0 set, 1 adjust; with both set the set is applied and then the adjustment
    * - ``0x0120``
      - ``TIME_NS``
      - RC
@@ -418,7 +418,7 @@ Time registers
 Transmit timestamp FIFO
 -----------------------
 
-The FIFO holds 16 entries. An entry that arrives when it is full is lost and sets ``IRQ_STATUS`` bit 1.
+The FIFO holds 16 entries. Entries that arrive in one cycle are stored in ascending port order; an entry that finds the FIFO full is lost and sets ``IRQ_STATUS`` bit 1, and a pop in the same cycle does not make room for it. ``TXTS_INFO`` reads zero when the FIFO is empty.
 
 .. list-table::
    :header-rows: 1
@@ -493,7 +493,7 @@ Tables are read and written through a command register. Software writes the data
      - find the key; data and index of the entry, or status 1
    * - 0 MAC table
      - 5 flush
-     - remove every dynamic entry, or only those whose port mask is the single port in ``TBL_INDEX`` when ``TBL_DATA2`` bit 31 is set
+     - remove every dynamic entry, or only those whose port mask is the single port in ``TBL_INDEX`` when ``TBL_DATA2`` bit 31 is set (status 3 when that port is above 8)
    * - 1 VLAN table
      - 0 read, 1 write
      - the entry of VID ``TBL_INDEX``
@@ -506,13 +506,13 @@ Tables are read and written through a command register. Software writes the data
      - Fields
    * - MAC table
      - ``TBL_DATA0``
-     - MAC address bits 31:0
+     - MAC address bits 31:0; bits 47:40 are the first octet on the wire
    * - MAC table
      - ``TBL_DATA1``
      - 15:0 MAC address bits 47:32, 27:16 VID
    * - MAC table
      - ``TBL_DATA2``
-     - 8:0 port mask, 16 static, 17 valid (read and lookup), 18 hit
+     - 8:0 port mask, 16 static, 17 valid (read and lookup), 18 hit (an add writes it)
    * - VLAN table
      - ``TBL_DATA0``
      - 8:0 member mask, 24:16 untagged mask
@@ -535,8 +535,8 @@ Port p (0 to 7, and 8 for the host) has its registers at ``0x1000 + 0x100 * p``.
    * - ``0x00``
      - ``PORT_CTRL``
      - RW
-     - ``0x207``
-     - 0 ``RX_ENABLE``, 1 ``TX_ENABLE``, 2 ``LEARN_ENABLE``, 3 ``INGRESS_FILTER``, 5:4 ``ACCEPT_TYPES``, 8 ``TRAP_PTP``, 9 ``TRAP_LINK_LOCAL``
+     - ``0x207``, and ``0x007`` for port 8
+     - 0 ``RX_ENABLE``, 1 ``TX_ENABLE``, 2 ``LEARN_ENABLE``, 3 ``INGRESS_FILTER``, 5:4 ``ACCEPT_TYPES`` (3 acts as 0), 8 ``TRAP_PTP``, 9 ``TRAP_LINK_LOCAL``
    * - ``0x04``
      - ``PORT_VLAN``
      - RW
@@ -591,7 +591,7 @@ Port p (0 to 7, and 8 for the host) has its registers at ``0x1000 + 0x100 * p``.
 Port counters
 -------------
 
-Port p's counters sit at ``0x2000 + 0x80 * p + 8 * n``. Each is 64 bits. Reading the low word (offset 0) returns bits 31:0 and latches bits 63:32 of the same value, which the next read of the high word (offset 4) returns. Counters wrap at 2^64 and are cleared only by reset. A read of a counter in the cycle a frame updates it returns the value before or after that frame, never a mixture.
+Port p's counters sit at ``0x2000 + 0x80 * p + 8 * n``. Each is 64 bits. Reading the low word (offset 0) returns bits 31:0 and latches bits 63:32 of the same value in one latch shared by all counters, which a read of any high word (offset 4) returns until the next low-word read. Counters wrap at 2^64 and are cleared only by reset. A read of a counter in the cycle a frame updates it returns the value before or after that frame, never a mixture.
 
 .. list-table::
    :header-rows: 1

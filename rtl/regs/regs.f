@@ -1,2 +1,6 @@
+rtl/regs/nt_regs_pkg.sv
+rtl/regs/nt_regs_axil.sv
+rtl/regs/nt_regs_port.sv
+rtl/regs/nt_regs_txts.sv
 rtl/regs/nt_regs.sv
 rtl/regs/nt_stats.sv

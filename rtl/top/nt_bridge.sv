@@ -133,7 +133,11 @@ module nt_bridge
   assign s_axil_rresp = axil.rresp;
 
   nt_regs #(
-      .NUM_PORTS(NUM_PORTS)
+      .NUM_PORTS        (NUM_PORTS),
+      .STREAM_TABLE_SIZE(STREAM_TABLE_SIZE),
+      .METER_COUNT      (METER_COUNT),
+      .FRER_HISTORY     (FRER_HISTORY),
+      .GCL_DEPTH        (GCL_DEPTH)
   ) u_regs (
       .clk       (clk),
       .rst_n     (rst_n),

@@ -1,0 +1,24 @@
+module nt_stats_bind;
+
+  bind nt_stats nt_stats_check #(
+      .NUM_PORTS  (NUM_PORTS),
+      .ROWS       (ROWS),
+      .ROW_W      (ROW_W),
+      .ACC_W      (ACC_W),
+      .ACC_COUNT_W(ACC_COUNT_W),
+      .ACC_BYTES_W(ACC_BYTES_W),
+      .SWEEP_BOUND(SWEEP_BOUND)
+  ) u_stats_check (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .events     (events),
+      .acc        (acc[nt_pkg::MAX_DEST-1:0]),
+      .sweep_issue(sweep_issue),
+      .sweep_row  (sweep_row),
+      .req_valid  (rd.req_valid),
+      .req_ready  (rd.req_ready),
+      .rsp_valid  (rd.rsp_valid),
+      .clear_done (clear_done)
+  );
+
+endmodule
