@@ -1,0 +1,157 @@
+====================================
+Nocera-TSN top-level verification
+====================================
+
+The top-level testbench drives the whole bridge through its ports and compares what leaves it with a transaction-level reference model. The model (``dv/model``) and the tests were written from the interface reference alone. The harness (``dv/harness``) is C++ around the Verilated design, so the same harness builds under Verilator and under the team's simulator through its Verilator-compatible front end.
+
+Testbench
+=========
+
+.. list-table::
+   :header-rows: 1
+
+   * - Component
+     - Role
+   * - 25GMII driver
+     - Sends frames from pcap files or the C++ generators with the start character in lane 0 or 4, six preamble bytes, the SFD, the frame, its FCS (zlib ``crc32``) and the terminate. A gap is either held to a minimum (five bytes and more) or kept at an exact 12-byte average by a deficit idle count, which is full line rate. Errors are planted per frame: a bad preamble byte or SFD, an error or other control character, a missing terminate and a wrong FCS.
+   * - 25GMII monitor
+     - Checks the start lane, preamble, SFD, FCS (zlib ``crc32``), the 64-byte minimum, a gap of at least 9 bytes, idle between frames and idle on every lane from the second cycle of reset. It writes one pcap file a port into the test's build folder.
+   * - AXI4-Stream source and sink
+     - Send host frames with their prefix and random gaps in ``tvalid``, and take frames toward the host under random ``tready``. The sink checks ``tkeep``, decodes the prefix and writes the frames into a pcap file of their own.
+   * - AXI4-Lite driver
+     - One transfer at a time, with random delays of 0 to 3 cycles on the address, data and response channels. It checks ``BRESP`` and ``RRESP``.
+   * - Reference model
+     - Takes every frame with its port and the cycle of its terminate (or of the accepted ``tlast``) and every register write and table command. It runs the arbitration cycle by cycle and decides each frame in pick order, so learning, station moves and table commands meet the frames as the pipeline orders them.
+   * - Scoreboard
+     - Matches every frame at every egress port, and the host prefix with its ingress timestamp, against the model. At the end of a test it reads every counter of every port and the transmit timestamp FIFO, and it runs ``tshark -r`` on every capture, the host's included.
+   * - Watchdog
+     - Every test has a cycle limit. A test that reaches it fails.
+
+Frames of one egress port are compared in order per traffic class, because the order across classes depends on transmit timing. Strict priority is checked separately on every test from the start cycles: a frame must not start while a frame of a higher class has waited on its port for more than the 15 cycles an idle port may take. A frame that arrives at a port while an older frame of its class is still expected there is reported as out of order. A frame that no queue expects, a frame left in the model at the end, an underrun, a wrong counter, a wrong prefix or timestamp, a malformed packet in ``tshark``, a missing ``tshark`` and a failed assertion each fail the test.
+
+Model readings
+==============
+
+The model follows the interface reference. Where the reference leaves a choice open, the model takes the reading below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Topic
+     - Reading in the model
+   * - PTP detection
+     - The ethertype ``0x88F7`` and the IPv4 or IPv6 UDP ports are looked for behind one S-tag and one C-tag.
+   * - ``ACCEPT_TYPES`` 3
+     - Admits every frame, as 0 does.
+   * - Learned entries
+     - A new or moved entry has its hit flag set. A table add leaves the hit flag clear.
+   * - Table results
+     - Only reads and lookups define ``TBL_DATA*`` after the command. Add, delete and flush are checked by status and result index.
+   * - Learn in flight
+     - A learn that would write an entry (insert or move) is skipped when another write to the same set was picked less than ``PIPE_LATENCY`` cycles earlier. A refresh of an entry that already holds the ingress port writes nothing.
+   * - Source hits
+     - Only source lookups set the hit flag.
+   * - Flooding
+     - Floods to every port that exists, the host included, before the ingress port and the non-members of the VID are removed.
+   * - Host frame counts
+     - ``RX_FRAMES`` of port 8 counts only frames within the length limits.
+   * - Admission
+     - Each copy is admitted against the thresholds with its queue taken as empty. The tests therefore keep to the reset thresholds, or change them only where the port is idle between frames (a class that holds no cells, a class reserve, a port limit of two cells).
+   * - Increment change
+     - A write of ``TIME_INC_NS`` or ``TIME_INC_FRAC`` applies from the cycle after the write.
+   * - Link fault drops
+     - A copy enqueued toward a port in link fault is counted in ``DROP_LINK`` at once, which holds because the tests keep that port otherwise idle.
+   * - Host byte counts
+     - ``RX_BYTES`` and ``TX_BYTES`` of port 8 count the frame plus four bytes, as though it had an FCS, so that a frame counts the same bytes at both ends.
+   * - Time commands
+     - The write of ``TIME_CMD`` is the cycle in which the later of its address and data handshakes completes.
+   * - Timestamp FIFO order
+     - Entries are compared after sorting by time and port, because two ports can start in one cycle.
+
+Test plan
+=========
+
+Every test builds once per build and is selected by a plusarg. Each one starts from random register and memory contents (``+verilator+rand+reset+2`` with its own seed), waits for ``STATUS.INIT_DONE`` and checks that it came within ``INIT_CYCLES``, and ends by draining the traffic and checking the counters, the timestamp FIFO and the captures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+     - Target or case
+     - Cover points
+   * - ``top_line_rate``
+     - Eight ports at full line rate (12-byte average gap) into eight other ports, each egress port fed by one ingress port. A sweep sends every frame length from 64 to 2,000 bytes exactly once, spread over the ports, then a random mix of minimum, 1,518-byte, 2,000-byte and uniform lengths. Nothing may be lost and no underrun may occur. A frame that was queued when the frame ahead of it ended must follow it after a gap of 9 to 15 bytes, and these gaps must average 12 bytes. The last frame of each port must leave within 48 cycles plus two maximum frame times of its arrival, which bounds the backlog. The offered and achieved rates between the first and last start are printed per port and in aggregate.
+     - Full line rate at every frame length and for random mixes
+     - every length 64 to 2,000; starts in lane 0 and lane 4; DIC gaps 9 to 15
+   * - ``top_latency``
+     - A 64-byte unicast and a 64-byte flooded frame on idle ports start at most 48 cycles after their last byte, and at most 15 cycles after their enqueue. Eight 64-byte frames whose terminates fall in one cycle, each to its own idle port, meet the same bounds.
+     - Express 64-byte latency of 48 cycles; arbitration of eight requests in one cycle
+     - unicast; flood to seven ports; eight simultaneous requests
+   * - ``top_forwarding``
+     - Flooding and learning, unicast to learned stations, a station move, multicast by static entries, a static entry that learning cannot change, lookup, delete and per-port flush, admission with a class that holds no cells, a class reserve and a port limit of two cells, and aging with a short period (present within one period, gone after two, static entries kept).
+     - MAC table rules, set hash, table commands, admission, aging
+     - move; static over learn; lookup hit and miss; flush by port; copy refused; aged entry
+   * - ``top_vlan``
+     - PVID and default priority, tagged and priority-tagged frames, egress tag insert, rewrite and removal with padding to 60 bytes, DEI kept, acceptable frame types 1 and 2, ingress filtering, a VID without members, a remapped ``PCP_CLASS``, an S-tagged frame taken as untagged, and eCPRI frames.
+     - VLAN classification and egress tagging
+     - insert; remove; rewrite; each drop reason
+   * - ``top_host``
+     - PTP over Ethernet, IPv4 and IPv6 and link-local frames trapped to the host with reason, length and ingress timestamp (with positive and negative ``RX_TS_OFFSET``), the same frames forwarded where trapping is off, directed host frames with and without a class and with egress timestamp requests (tags, ports and times in the FIFO with ``TX_TS_OFFSET``), a directed mask limited to the ports that exist, host frames forwarded by the tables, host length limits and a table entry toward the host. Time set and adjust commands are checked through the timestamps of trapped frames, and a read of ``TIME_NS`` must fall between its address and data cycles. The host sink holds back at random throughout.
+     - Host port, traps, timestamps, time base
+     - reasons 1, 2 and 3 and forwarded; back-pressure; directed mask; runt and oversize from the host
+   * - ``top_rx_errors``
+     - Every receive error kind on one port with five-byte gaps: bad preamble byte, bad SFD, error character, another control character, missing terminate, oversize, runt, FCS error, and pairs that check the order of the rules. A port with ``RX_ENABLE`` clear counts nothing, and ``MAX_FRAME`` is inclusive. Good frames between the bad ones must all arrive.
+     - Receive error rules and their order
+     - each counter; each precedence pair; both start lanes
+   * - ``top_runt_storm``
+     - Seven ports send runts back to back at five-byte gaps while the eighth sends a conforming stream at full rate. The stream must lose nothing and every runt is counted.
+     - Runts never reach the pipeline
+     - 2,500 runts a port
+   * - ``top_link_fault``
+     - Local fault ordered sets received on one port make it send remote fault and drop the frames toward it in ``DROP_LINK``, remote fault on another port makes it send idle, ``PORT_STATUS`` follows the fault and clears 128 cycles after it, ``IRQ_STATUS`` bit 3 is set, and frames pass again afterwards. A port with ``TX_ENABLE`` clear sends nothing while frames queue for it, and sends them in order once enabled.
+     - Link fault signalling, ``TX_ENABLE``
+     - local fault; remote fault; recovery; transmit held
+   * - ``top_priority``
+     - Three ports send 1,500-byte frames of classes 0 to 2 to one egress port at three times its rate, so its queues fill, while a fourth port sends short frames of classes 4 to 7 to it. No frame may start while a frame of a higher class has waited more than 15 cycles since its enqueue, and every class keeps its order.
+     - Strict priority, eight classes a port
+     - higher class overtaking a backlog; four high classes
+   * - ``top_arbitration``
+     - Every port sends 64- to 72-byte frames at five- to nine-byte gaps, and the host a steady stream of directed frames, nearly all into one egress port and one class, so the order at that port is the pick order of the pipeline and must equal the model's. The test fails when the model is altered to give the host the priority of an express channel, so it covers the order of rules 2 and 3. The age rule cannot be reached while every frame arrives on an express channel, because those channels make fewer than one request a cycle.
+     - Arbitration order, enqueue in pick order
+     - express ahead of an older host request; 90% pipeline load
+   * - ``top_reset``
+     - Reset alone with idle lines and ports that accept nothing, a read and a write in the first cycle after reset ends, register reset values, byte strobes, writes to read-only registers, ``SLVERR`` outside the map, ``IRQ_STATUS`` write-one-to-clear, then reset in mid-traffic followed by the same checks and clean traffic with counters from zero.
+     - Reset alone, in mid-traffic, access in the first cycle after reset
+     - receive and transmit lines cut mid-frame; both host streams cut mid-frame
+   * - ``top_random_init``
+     - The mixed traffic of the smoke test, at a larger count, from a second random initial state.
+     - Random initial state
+     - as ``top_smoke``
+   * - ``top_min_regression``
+     - Mixed unicast, multicast, VLAN, host trap and inject, receive errors and a line-rate burst on the minimum build (4 ports, 1,024 stream entries, 256 meters, history 2, 16 gate entries).
+     - Minimum build
+     - every unit carries traffic
+   * - ``top_max_regression``
+     - The same on the maximum build (8 ports, 8,192 stream entries, 4,096 meters, history 32, 256 gate entries).
+     - Maximum build
+     - every unit carries traffic
+   * - ``top_sim2_smoke``
+     - A short mixed run of the default build under the team's simulator.
+     - Second simulator
+     - unicast; flood; multicast; host
+
+Frame sources
+=============
+
+``dv/tests/cases/top/gen_frames.py`` writes ``ptp.pcap`` (PTP Sync, Delay_Req, Follow_Up and Pdelay_Req over Ethernet, IPv4 and IPv6, one tagged), ``link_local.pcap`` (STP and LLDP) and ``vlan.pcap`` (S-tagged, priority-tagged and eCPRI frames) with scapy. The pcap files are committed beside it and are rewritten by running it in a Python environment with scapy 2.8. The other frames come from the C++ generator in ``frame_builder.cpp``: IPv4 UDP frames of an exact length that carry a frame number in their payload, and raw frames of any length for runts.
+
+Running
+=======
+
+``make test`` runs every test, ``make test-top_line_rate`` runs one. The first test of a build compiles it into ``build/top/<build>/`` under a lock, and the other tests of that build reuse it. A test writes its captures into ``build/top_<name>/``. A binary can be run by hand with ``+test=NAME``, ``+seed=N``, ``+out=DIR`` and ``+cases=DIR``, plus Verilator's ``+verilator+seed+N`` and ``+verilator+rand+reset+2``.
+
+Limits
+======
+
+The model does not track buffer occupancy, so admission is checked only at the reset thresholds and at thresholds that refuse a whole class. Admission drops of a port with ``TX_ENABLE`` clear, ``PREEMPT_CLASSES`` and a change of the time increment are not driven by any test. Preemption, stream filters, meters, replication and gates are outside this testbench until their registers are specified in the interface reference.

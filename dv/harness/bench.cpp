@@ -1,0 +1,609 @@
+#include "bench.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+
+#include "Vtb_nt_bridge.h"
+#include "verilated.h"
+
+namespace nt {
+
+namespace {
+
+template <typename Wide>
+void put_word(Wide &wide, int index, uint64_t value) {
+  wide[2 * index] = static_cast<uint32_t>(value);
+  wide[2 * index + 1] = static_cast<uint32_t>(value >> 32);
+}
+
+template <typename Wide>
+uint64_t get_word(const Wide &wide, int index) {
+  return static_cast<uint64_t>(wide[2 * index]) | static_cast<uint64_t>(wide[2 * index + 1]) << 32;
+}
+
+template <typename T>
+void put_byte(T &value, int index, uint8_t byte) {
+  T mask = static_cast<T>(0xFF) << (8 * index);
+  value = static_cast<T>((value & ~mask) | (static_cast<T>(byte) << (8 * index)));
+}
+
+template <typename T>
+uint8_t get_byte(T value, int index) {
+  return static_cast<uint8_t>(value >> (8 * index));
+}
+
+std::string hex(uint64_t value) {
+  char text[32];
+  snprintf(text, sizeof(text), "0x%llx", static_cast<unsigned long long>(value));
+  return text;
+}
+
+}  // namespace
+
+Bench::Bench(VerilatedContext *context, const Options &opts)
+    : options(opts), model(NUM_PORTS), random(opts.seed), context_(context), dut_(new Vtb_nt_bridge(context)) {
+  for (int port = 0; port < NUM_PORTS; port++) {
+    drivers[port].port = port;
+    drivers[port].on_end = [this](const GmiiSent &end) { on_gmii_end(end); };
+    monitors[port].port = port;
+    monitors[port].on_frame = [this](const GmiiReceived &received) { on_gmii_frame(received); };
+    monitors[port].on_error = [this](const std::string &text) { error(text); };
+    std::string path = options.out_dir + "/egress_port" + std::to_string(port) + ".pcap";
+    if (!monitors[port].capture.open(path)) fatal("cannot write " + path);
+  }
+  std::string host_path = options.out_dir + "/host_out.pcap";
+  if (!host_capture.open(host_path)) fatal("cannot write " + host_path);
+  host_in.random = &random;
+  host_in.on_last = [this](const HostTxFrame &frame, uint64_t last_cycle) {
+    RxFrame rx = host_frames_[frame.id];
+    host_frames_.erase(frame.id);
+    rx.end_cycle = last_cycle;
+    rx.start_cycle = last_cycle;
+    host_last_cycle[frame.id] = last_cycle;
+    model.receive(rx);
+  };
+  host_out.random = &random;
+  host_out.on_frame = [this](const HostRxFrame &frame) { on_host_frame(frame); };
+  host_out.on_error = [this](const std::string &text) { error("cycle " + std::to_string(cycle) + ": " + text); };
+  axil.random = &random;
+
+  dut_->clk = 0;
+  dut_->rst_n = 0;
+  dut_->eval();
+}
+
+Bench::~Bench() {
+  dut_->final();
+}
+
+// errors
+
+void Bench::error(const std::string &text) {
+  errors++;
+  if (reported_++ < 40) printf("ERROR %s\n", text.c_str());
+}
+
+void Bench::note(const std::string &text) {
+  printf("%s\n", text.c_str());
+}
+
+void Bench::fatal(const std::string &text) {
+  printf("ERROR %s\n", text.c_str());
+  printf("FAIL %s (%llu errors)\n", options.test.c_str(), static_cast<unsigned long long>(errors + 1));
+  fflush(stdout);
+  dut_->final();
+  std::exit(1);
+}
+
+// clock
+
+void Bench::tick() {
+  for (int port = 0; port < NUM_PORTS; port++) {
+    uint64_t data = 0x0707070707070707ull;
+    uint8_t control = 0xFF;
+    if (!in_reset) drivers[port].drive(cycle, data, control);
+    put_word(dut_->gmii_rxd, port, data);
+    put_byte(dut_->gmii_rxc, port, control);
+  }
+
+  bool valid = false, last = false;
+  uint64_t data = 0;
+  uint8_t keep = 0;
+  if (!in_reset) host_in.drive(valid, data, keep, last);
+  dut_->s_axis_tvalid = valid;
+  dut_->s_axis_tdata = data;
+  dut_->s_axis_tkeep = keep;
+  dut_->s_axis_tlast = last;
+  bool ready = !host_backpressure || host_out.drive_ready();
+  dut_->m_axis_tready = ready;
+
+  AxilPins pins;
+  if (!in_reset) axil.drive(pins);
+  dut_->s_axil_awvalid = pins.awvalid;
+  dut_->s_axil_awaddr = static_cast<uint16_t>(pins.awaddr);
+  dut_->s_axil_awprot = 0;
+  dut_->s_axil_wvalid = pins.wvalid;
+  dut_->s_axil_wdata = pins.wdata;
+  dut_->s_axil_wstrb = pins.wstrb;
+  dut_->s_axil_bready = pins.bready;
+  dut_->s_axil_arvalid = pins.arvalid;
+  dut_->s_axil_araddr = static_cast<uint16_t>(pins.araddr);
+  dut_->s_axil_arprot = 0;
+  dut_->s_axil_rready = pins.rready;
+  dut_->rst_n = !in_reset;
+
+  dut_->clk = 0;
+  dut_->eval();
+  context_->timeInc(1);
+
+  if (!in_reset) model.advance(cycle);
+  for (int port = 0; port < NUM_PORTS; port++) {
+    monitors[port].sample(cycle, get_word(dut_->gmii_txd, port), get_byte(dut_->gmii_txc, port), in_reset,
+                          reset_first_cycle);
+  }
+  if (in_reset) {
+    if (dut_->s_axis_tready) error("s_axis_tready high during reset");
+    if (!reset_first_cycle && dut_->m_axis_tvalid) error("m_axis_tvalid high during reset");
+    if (dut_->s_axil_awready || dut_->s_axil_wready || dut_->s_axil_arready)
+      error("management port ready during reset");
+  } else {
+    if (dut_->s_axis_tready && first_tready_cycle == ~0ull) first_tready_cycle = cycle;
+    host_in.handshake(cycle, dut_->s_axis_tready);
+    host_out.sample(cycle, dut_->m_axis_tvalid, ready, dut_->m_axis_tdata, dut_->m_axis_tkeep, dut_->m_axis_tlast);
+    axil.sample(cycle, dut_->s_axil_awready, dut_->s_axil_wready, dut_->s_axil_bvalid, dut_->s_axil_bresp,
+                dut_->s_axil_arready, dut_->s_axil_rvalid, dut_->s_axil_rdata, dut_->s_axil_rresp);
+  }
+
+  dut_->clk = 1;
+  dut_->eval();
+  context_->timeInc(1);
+  reset_first_cycle = false;
+  if (!in_reset) cycle++;
+  total_cycles++;
+  if (total_cycles > watchdog_) fatal("watchdog: test still running after " + std::to_string(watchdog_) + " cycles");
+  if (context_->gotFinish())
+    fatal("simulation stopped by $finish or a failed assertion at cycle " + std::to_string(cycle) +
+          (in_reset ? " in reset" : ""));
+}
+
+void Bench::run(uint64_t cycles) {
+  for (uint64_t i = 0; i < cycles; i++) tick();
+}
+
+void Bench::reset(int cycles) {
+  int cut_rx = 0, cut_tx = 0;
+  for (int port = 0; port < NUM_PORTS; port++) {
+    cut_rx += !drivers[port].idle();
+    cut_tx += monitors[port].in_frame();
+  }
+  if (total_cycles > 0)
+    printf("reset at cycle %llu: %d receive lines and %d transmit lines busy, host in %s, host out %s\n",
+           static_cast<unsigned long long>(cycle), cut_rx, cut_tx, host_in.in_frame() ? "mid-frame" : "idle",
+           host_out.in_frame() ? "mid-frame" : "idle");
+  in_reset = true;
+  reset_first_cycle = true;
+  for (auto &driver : drivers) driver.abort();
+  host_in.abort();
+  host_out.abort();
+  axil.abort();
+  model.reset();
+  gmii_frames_.clear();
+  host_frames_.clear();
+  expected_timestamps.clear();
+  for (int i = 0; i < cycles; i++) tick();
+  in_reset = false;
+  cycle = 0;
+  first_tready_cycle = ~0ull;
+}
+
+void Bench::wait_init() {
+  uint64_t limit = INIT_CYCLES + 64;
+  while (true) {
+    uint32_t status = read(reg::STATUS);
+    // the read samples STATUS a few cycles after its address is taken
+    if (status & 1) {
+      if (axil.address_cycle > INIT_CYCLES + 4)
+        error("INIT_DONE read set only at cycle " + std::to_string(axil.address_cycle));
+      break;
+    }
+    if (first_tready_cycle < axil.address_cycle)
+      error("s_axis_tready high at cycle " + std::to_string(first_tready_cycle) + " before initialization ended");
+    if (axil.address_cycle > INIT_CYCLES + 4)
+      fatal("STATUS.INIT_DONE still clear at cycle " + std::to_string(axil.address_cycle));
+    if (cycle > limit) fatal("initialization did not end");
+    if (cycle + 200 < INIT_CYCLES) run(100);
+  }
+}
+
+// management port
+
+uint32_t Bench::read(uint32_t address, int expect_response) {
+  axil.start_read(address);
+  uint64_t started = cycle;
+  while (axil.busy()) {
+    tick();
+    if (cycle - started > 1000) fatal("no read response from " + hex(address));
+  }
+  if (axil.response != expect_response)
+    error("read " + hex(address) + " response " + std::to_string(axil.response) + ", expected " +
+          std::to_string(expect_response));
+  return axil.read_data;
+}
+
+void Bench::write(uint32_t address, uint32_t data, uint8_t strobe, int expect_response) {
+  axil.start_write(address, data, strobe);
+  uint64_t started = cycle;
+  while (axil.busy()) {
+    tick();
+    if (cycle - started > 1000) fatal("no write response from " + hex(address));
+  }
+  if (axil.response != expect_response)
+    error("write " + hex(address) + " response " + std::to_string(axil.response) + ", expected " +
+          std::to_string(expect_response));
+  if (strobe == 0xF) {
+    model.write_register(address, data, axil.write_cycle);
+  } else {
+    uint32_t merged = model.register_value(address);
+    for (int i = 0; i < 4; i++) {
+      if (strobe & (1u << i)) merged = (merged & ~(0xFFu << (8 * i))) | (data & (0xFFu << (8 * i)));
+    }
+    model.write_register(address, merged, axil.write_cycle);
+  }
+}
+
+uint64_t Bench::read_counter(int port, int n) {
+  uint64_t low = read(reg::counter(port, n));
+  uint64_t high = read(reg::counter(port, n) + 4);
+  return high << 32 | low;
+}
+
+TableResult Bench::table(int table_id, int op, uint32_t index, std::array<uint32_t, 8> data, bool compare) {
+  for (int i = 0; i < 8; i++) write(reg::TBL_DATA0 + 4 * i, data[i]);
+  write(reg::TBL_INDEX, index);
+  write(reg::TBL_CMD, 1u << 31 | (op & 7) << 4 | (table_id & 0xF));
+  uint32_t status;
+  uint64_t started = cycle;
+  do {
+    status = read(reg::TBL_STATUS);
+    if (cycle - started > 20000) fatal("table command still busy after 20000 cycles");
+  } while (status & 1);
+
+  TableResult observed;
+  observed.status = (status >> 1) & 3;
+  observed.index = status >> 16;
+  for (int i = 0; i < 8; i++) observed.data[i] = read(reg::TBL_DATA0 + 4 * i);
+
+  TableResult expected = model.table_command(table_id, op, index, data, cycle);
+  if (compare) {
+    std::string what =
+        "table " + std::to_string(table_id) + " op " + std::to_string(op) + " index " + std::to_string(index);
+    if (observed.status != expected.status) {
+      error(what + ": status " + std::to_string(observed.status) + ", expected " + std::to_string(expected.status));
+    } else if (expected.status == STATUS_DONE) {
+      bool returns_index = (table_id == TABLE_MAC && (op == OP_ADD || op == OP_LOOKUP || op == OP_DELETE));
+      if (returns_index && observed.index != expected.index)
+        error(what + ": result index " + std::to_string(observed.index) + ", expected " +
+              std::to_string(expected.index));
+      // only reads and lookups define the data they return
+      int words = 0;
+      if (table_id == TABLE_MAC && (op == OP_READ || op == OP_LOOKUP)) words = 3;
+      if (table_id == TABLE_VLAN && op == OP_READ) words = 1;
+      for (int i = 0; i < words; i++) {
+        if (observed.data[i] != expected.data[i])
+          error(what + ": TBL_DATA" + std::to_string(i) + " " + hex(observed.data[i]) + ", expected " +
+                hex(expected.data[i]));
+      }
+    }
+  }
+  return observed;
+}
+
+void Bench::add_static(uint64_t mac, int vid, uint16_t mask) {
+  std::array<uint32_t, 8> data{};
+  data[0] = static_cast<uint32_t>(mac);
+  data[1] = static_cast<uint32_t>(mac >> 32 & 0xFFFF) | static_cast<uint32_t>(vid) << 16;
+  data[2] = mask | 1u << 16;
+  table(TABLE_MAC, OP_ADD, 0, data);
+}
+
+void Bench::write_vlan(int vid, uint16_t member, uint16_t untagged) {
+  std::array<uint32_t, 8> data{};
+  data[0] = member | static_cast<uint32_t>(untagged) << 16;
+  table(TABLE_VLAN, OP_WRITE, static_cast<uint32_t>(vid), data);
+}
+
+// traffic
+
+uint64_t Bench::send(int port, GmiiFrame frame) {
+  frame.id = next_id_++;
+  gmii_frames_[frame.id] = frame;
+  drivers[port].send(frame);
+  return frame.id;
+}
+
+uint64_t Bench::send_host(HostTxFrame frame) {
+  frame.id = next_id_++;
+  RxFrame rx;
+  rx.id = frame.id;
+  rx.port = HOST_PORT;
+  rx.data = frame.data;
+  rx.wire_length = static_cast<uint32_t>(frame.data.size());
+  rx.directed_mask = frame.directed_mask;
+  rx.timestamp_request = frame.timestamp_request;
+  rx.timestamp_tag = frame.timestamp_tag;
+  rx.class_select = frame.class_select;
+  rx.class_value = frame.class_value;
+  host_frames_[frame.id] = rx;
+  host_in.send(frame);
+  return frame.id;
+}
+
+void Bench::on_gmii_end(const GmiiSent &end) {
+  auto found = gmii_frames_.find(end.id);
+  if (found == gmii_frames_.end()) return;
+  const GmiiFrame &frame = found->second;
+  sent[end.id] = end;
+  RxFrame rx;
+  rx.id = end.id;
+  rx.port = end.port;
+  rx.data = frame.data;
+  rx.start_cycle = end.start_cycle;
+  rx.end_cycle = end.end_cycle;
+  rx.wire_length = static_cast<uint32_t>(frame.data.size() + 4);
+  rx.bad_preamble = frame.bad_preamble_index >= 0;
+  rx.code_error = frame.error_char_index >= 0 || frame.no_terminate;
+  rx.bad_fcs = frame.bad_fcs;
+  model.receive(rx);
+  gmii_frames_.erase(found);
+}
+
+bool Bench::traffic_idle() const {
+  for (const auto &driver : drivers)
+    if (!driver.idle()) return false;
+  return host_in.idle() && model.idle();
+}
+
+bool Bench::match(int port, const std::vector<uint8_t> &data, TxFrame &matched, std::string &why) {
+  for (int traffic_class = NUM_CLASSES - 1; traffic_class >= 0; traffic_class--) {
+    auto &queue = model.expected[port][traffic_class];
+    if (!queue.empty() && queue.front().data == data) {
+      matched = queue.front();
+      queue.pop_front();
+      return true;
+    }
+  }
+  for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++) {
+    const auto &queue = model.expected[port][traffic_class];
+    for (size_t i = 1; i < queue.size(); i++) {
+      if (queue[i].data == data) {
+        why = "out of order in class " + std::to_string(traffic_class) + " (expected frame " +
+              std::to_string(queue.front().id) + " first, got frame " + std::to_string(queue[i].id) + ")";
+        return false;
+      }
+    }
+  }
+  why = "unexpected frame of " + std::to_string(data.size()) + " bytes";
+  if (data.size() >= 14) {
+    char text[96];
+    snprintf(text, sizeof(text), " (DA %012llx SA %012llx type %02x%02x)",
+             static_cast<unsigned long long>(mac_of(&data[0])), static_cast<unsigned long long>(mac_of(&data[6])),
+             data[12], data[13]);
+    why += text;
+  }
+  return false;
+}
+
+void Bench::on_gmii_frame(const GmiiReceived &received) {
+  std::string where = "cycle " + std::to_string(received.end_cycle) + " port " + std::to_string(received.port);
+  if (received.underrun) {
+    underruns++;
+    error(where + ": frame ended by an underrun");
+    return;
+  }
+  TxFrame matched;
+  std::string why;
+  if (!match(received.port, received.data, matched, why)) {
+    error(where + ": " + why);
+    return;
+  }
+  Delivery delivery;
+  delivery.expected = matched;
+  delivery.start_cycle = received.start_cycle;
+  delivery.end_cycle = received.end_cycle;
+  delivery.gap_before = received.gap_before;
+  deliveries.push_back(delivery);
+  if (received.start_cycle < matched.enqueue_cycle)
+    error(where + ": frame " + std::to_string(matched.id) + " started at " + std::to_string(received.start_cycle) +
+          " before its enqueue at " + std::to_string(matched.enqueue_cycle));
+  if (matched.timestamp_request) {
+    TimestampEntry entry;
+    entry.port = received.port;
+    entry.tag = matched.timestamp_tag;
+    entry.time = model.time_with_offset(received.start_cycle, model.port_config(received.port).tx_ts_offset);
+    expected_timestamps.push_back(entry);
+  }
+}
+
+void Bench::on_host_frame(const HostRxFrame &received) {
+  std::string where = "cycle " + std::to_string(received.end_cycle) + " host";
+  host_capture.write(received.data, received.end_cycle * 2560 / 1000);
+  TxFrame matched;
+  std::string why;
+  if (!match(HOST_PORT, received.data, matched, why)) {
+    error(where + ": " + why);
+    return;
+  }
+  uint64_t word0 = static_cast<uint64_t>(matched.ingress_port & 0xF) |
+                   static_cast<uint64_t>(matched.reason & 0xF) << 8 |
+                   static_cast<uint64_t>(matched.data.size() & 0xFFFF) << 16 |
+                   static_cast<uint64_t>(matched.ingress_time.nanoseconds) << 32;
+  uint64_t word1 = matched.ingress_time.seconds & 0xFFFFFFFFFFFFull;
+  if (received.word0 != word0 || received.word1 != word1)
+    error(where + ": frame " + std::to_string(matched.id) + " prefix " + hex(received.word0) + " " +
+          hex(received.word1) + ", expected " + hex(word0) + " " + hex(word1));
+  Delivery delivery;
+  delivery.expected = matched;
+  delivery.start_cycle = received.end_cycle;
+  delivery.end_cycle = received.end_cycle;
+  deliveries.push_back(delivery);
+}
+
+void Bench::drain(uint64_t limit) {
+  uint64_t started = cycle;
+  uint64_t quiet = 0;
+  while (quiet < 200) {
+    tick();
+    bool outstanding = !traffic_idle();
+    for (int port = 0; port < MASK_BITS && !outstanding; port++)
+      for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++)
+        if (!model.expected[port][traffic_class].empty()) outstanding = true;
+    quiet = outstanding ? 0 : quiet + 1;
+    if (cycle - started > limit) {
+      error("drain: traffic still outstanding after " + std::to_string(limit) + " cycles");
+      break;
+    }
+  }
+}
+
+// end of test
+
+void Bench::check_counters() {
+  for (int port = 0; port < MASK_BITS; port++) {
+    if (port >= NUM_PORTS && port != HOST_PORT) continue;
+    for (int n = 0; n < NUM_COUNTERS; n++) {
+      uint64_t observed = read_counter(port, n);
+      uint64_t expected = model.counter(port, n);
+      if (observed != expected)
+        error("port " + std::to_string(port) + " " + counter_names[n] + " " + std::to_string(observed) + ", expected " +
+              std::to_string(expected));
+    }
+  }
+}
+
+void Bench::check_timestamps() {
+  std::vector<TimestampEntry> observed;
+  for (int i = 0; i < 64; i++) {
+    uint32_t info = read(reg::TXTS_INFO);
+    if (!(info >> 31)) break;
+    TimestampEntry entry;
+    entry.port = (info >> 8) & 0xF;
+    entry.tag = static_cast<uint8_t>(info);
+    entry.time.nanoseconds = read(reg::TXTS_NS);
+    entry.time.seconds = read(reg::TXTS_SEC_LO) | static_cast<uint64_t>(read(reg::TXTS_SEC_HI) & 0xFFFF) << 32;
+    observed.push_back(entry);
+  }
+  // entries of two ports that start in one cycle may be queued in either order
+  auto earlier = [](const TimestampEntry &a, const TimestampEntry &b) {
+    if (a.time.seconds != b.time.seconds) return a.time.seconds < b.time.seconds;
+    if (a.time.nanoseconds != b.time.nanoseconds) return a.time.nanoseconds < b.time.nanoseconds;
+    return a.port < b.port;
+  };
+  std::sort(observed.begin(), observed.end(), earlier);
+  std::sort(expected_timestamps.begin(), expected_timestamps.end(), earlier);
+  size_t count = std::min<size_t>(expected_timestamps.size(), TXTS_DEPTH);
+  if (observed.size() != count)
+    error("transmit timestamp FIFO held " + std::to_string(observed.size()) + " entries, expected " +
+          std::to_string(count));
+  for (size_t i = 0; i < std::min(observed.size(), count); i++) {
+    const TimestampEntry &want = expected_timestamps[i];
+    const TimestampEntry &got = observed[i];
+    if (got.port != want.port || got.tag != want.tag || !(got.time == want.time))
+      error("timestamp entry " + std::to_string(i) + ": port " + std::to_string(got.port) + " tag " +
+            std::to_string(got.tag) + " time " + std::to_string(got.time.seconds) + "." +
+            std::to_string(got.time.nanoseconds) + ", expected port " + std::to_string(want.port) + " tag " +
+            std::to_string(want.tag) + " time " + std::to_string(want.time.seconds) + "." +
+            std::to_string(want.time.nanoseconds));
+  }
+  expected_timestamps.clear();
+}
+
+void Bench::check_captures() {
+  std::vector<PcapWriter *> captures;
+  for (auto &monitor : monitors) captures.push_back(&monitor.capture);
+  captures.push_back(&host_capture);
+  for (PcapWriter *capture : captures) {
+    capture->close();
+    if (capture->frames() == 0) continue;
+    std::string command = "tshark -n -r '" + capture->path() + "' 2>&1";
+    FILE *pipe = popen(command.c_str(), "r");
+    if (!pipe) {
+      error("cannot run tshark");
+      continue;
+    }
+    char line[4096];
+    uint64_t lines = 0;
+    uint64_t malformed = 0;
+    std::string first_bad;
+    while (fgets(line, sizeof(line), pipe)) {
+      if (strstr(line, "Running as user")) continue;
+      lines++;
+      if (strstr(line, "Malformed") || strstr(line, "Exception") || strstr(line, "tshark:")) {
+        if (malformed++ == 0) first_bad = line;
+      }
+    }
+    int status = pclose(pipe);
+    if (status != 0) {
+      error("tshark exited with status " + std::to_string(status) + " on " + capture->path() +
+            (status == 127 << 8 ? " (tshark is missing)" : ""));
+    } else if (malformed || lines != capture->frames()) {
+      error("tshark on " + capture->path() + ": " + std::to_string(lines) + " lines for " +
+            std::to_string(capture->frames()) + " frames, " + std::to_string(malformed) + " malformed" +
+            (first_bad.empty() ? "" : ", first: " + first_bad));
+    }
+  }
+}
+
+// a frame of a higher class that was waiting long enough must not be passed by a lower one
+void Bench::check_priority() {
+  std::vector<std::vector<const Delivery *>> by_port(NUM_PORTS);
+  for (const Delivery &delivery : deliveries) {
+    if (delivery.expected.port < NUM_PORTS) by_port[delivery.expected.port].push_back(&delivery);
+  }
+  uint64_t violations = 0;
+  uint64_t overtakes = 0;
+  for (auto &list : by_port) {
+    std::sort(list.begin(), list.end(),
+              [](const Delivery *a, const Delivery *b) { return a->start_cycle < b->start_cycle; });
+    for (size_t i = 0; i < list.size(); i++) {
+      for (size_t j = i + 1; j < list.size(); j++) {
+        const Delivery &passed = *list[i];
+        const Delivery &waiting = *list[j];
+        if (passed.expected.traffic_class > waiting.expected.traffic_class &&
+            passed.expected.enqueue_cycle > waiting.expected.enqueue_cycle)
+          overtakes++;
+        if (waiting.expected.traffic_class <= passed.expected.traffic_class) continue;
+        if (waiting.expected.enqueue_cycle + TX_START_BOUND >= passed.start_cycle) continue;
+        if (violations++ < 5)
+          error("port " + std::to_string(passed.expected.port) + ": class " +
+                std::to_string(passed.expected.traffic_class) + " frame started at " +
+                std::to_string(passed.start_cycle) + " while a class " +
+                std::to_string(waiting.expected.traffic_class) + " frame waited since " +
+                std::to_string(waiting.expected.enqueue_cycle));
+      }
+    }
+  }
+  if (overtakes) printf("%llu frames overtaken by a higher class\n", static_cast<unsigned long long>(overtakes));
+}
+
+int Bench::finish() {
+  for (int port = 0; port < MASK_BITS; port++) {
+    for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++) {
+      for (const TxFrame &frame : model.expected[port][traffic_class])
+        error("port " + std::to_string(port) + " class " + std::to_string(traffic_class) + ": frame " +
+              std::to_string(frame.id) + " from port " + std::to_string(frame.ingress_port) + " never left");
+      model.expected[port][traffic_class].clear();
+    }
+  }
+  for (const std::string &text : model.model_errors) error("model: " + text);
+  check_priority();
+  check_captures();
+  printf("%s: %llu cycles, %llu errors\n", options.test.c_str(), static_cast<unsigned long long>(total_cycles),
+         static_cast<unsigned long long>(errors));
+  printf("%s %s\n", errors ? "FAIL" : "PASS", options.test.c_str());
+  fflush(stdout);
+  return errors ? 1 : 0;
+}
+
+}  // namespace nt

@@ -1,0 +1,126 @@
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "axil.h"
+#include "axis.h"
+#include "gmii.h"
+#include "nt_model.h"
+
+class Vtb_nt_bridge;
+class VerilatedContext;
+
+namespace nt {
+
+#ifndef NT_NUM_PORTS
+#define NT_NUM_PORTS 8
+#endif
+
+constexpr int NUM_PORTS = NT_NUM_PORTS;
+constexpr uint64_t INIT_CYCLES = NUM_PORTS == 8 ? 16400 : 32784;
+constexpr int EXPRESS_LATENCY_BOUND = 48;
+
+struct Options {
+  std::string test;
+  uint64_t seed = 1;
+  std::string out_dir = ".";
+  std::string cases_dir = "dv/tests/cases/top";
+};
+
+// a frame matched at an egress port
+struct Delivery {
+  TxFrame expected;
+  uint64_t start_cycle = 0;
+  uint64_t end_cycle = 0;
+  int gap_before = -1;
+};
+
+struct TimestampEntry {
+  int port = 0;
+  uint8_t tag = 0;
+  PtpTime time;
+};
+
+class Bench {
+ public:
+  explicit Bench(VerilatedContext *context, const Options &options);
+  ~Bench();
+
+  // clock and reset
+  void tick();
+  void run(uint64_t cycles);
+  void reset(int cycles);
+  void wait_init();
+  void set_watchdog(uint64_t cycles) { watchdog_ = cycles; }
+
+  // management port
+  uint32_t read(uint32_t address, int expect_response = AXI_OKAY);
+  void write(uint32_t address, uint32_t data, uint8_t strobe = 0xF, int expect_response = AXI_OKAY);
+  uint64_t read_counter(int port, int n);
+  TableResult table(int table, int op, uint32_t index, std::array<uint32_t, 8> data = {}, bool compare = true);
+  void add_static(uint64_t mac, int vid, uint16_t mask);
+  void write_vlan(int vid, uint16_t member, uint16_t untagged);
+
+  // traffic
+  uint64_t send(int port, GmiiFrame frame);
+  uint64_t send_host(HostTxFrame frame);
+  bool traffic_idle() const;
+  void drain(uint64_t limit);
+
+  // end of test
+  void check_counters();
+  void check_timestamps();
+  void check_captures();
+  void check_priority();
+  int finish();
+
+  void error(const std::string &text);
+  void note(const std::string &text);
+  [[noreturn]] void fatal(const std::string &text);
+
+  Options options;
+  Model model;
+  std::mt19937_64 random;
+  uint64_t cycle = 0;
+  uint64_t total_cycles = 0;
+  bool in_reset = false;
+  bool reset_first_cycle = false;
+  bool host_backpressure = true;
+
+  std::array<GmiiDriver, NUM_PORTS> drivers;
+  std::array<GmiiMonitor, NUM_PORTS> monitors;
+  AxisSource host_in;
+  AxisSink host_out;
+  AxilMaster axil;
+  PcapWriter host_capture;
+
+  std::map<uint64_t, GmiiSent> sent;
+  std::map<uint64_t, uint64_t> host_last_cycle;
+  std::vector<Delivery> deliveries;
+  std::vector<TimestampEntry> expected_timestamps;
+  uint64_t underruns = 0;
+  uint64_t first_tready_cycle = ~0ull;
+  uint64_t errors = 0;
+
+ private:
+  void on_gmii_end(const GmiiSent &end);
+  void on_gmii_frame(const GmiiReceived &received);
+  void on_host_frame(const HostRxFrame &received);
+  bool match(int port, const std::vector<uint8_t> &data, TxFrame &matched, std::string &why);
+
+  VerilatedContext *context_;
+  std::unique_ptr<Vtb_nt_bridge> dut_;
+  uint64_t next_id_ = 1;
+  uint64_t watchdog_ = 2000000;
+  std::map<uint64_t, GmiiFrame> gmii_frames_;
+  std::map<uint64_t, RxFrame> host_frames_;
+  int reported_ = 0;
+};
+
+}  // namespace nt

@@ -1,0 +1,18 @@
+#pragma once
+
+#include <cstdint>
+#include <vector>
+
+namespace nt {
+
+class Bench;
+
+struct TopTest {
+  const char *name;
+  void (*run)(Bench &);
+  uint64_t watchdog_cycles;
+};
+
+const std::vector<TopTest> &top_tests();
+
+}  // namespace nt

@@ -1,0 +1,76 @@
+TOP_BUILD = $(TEST_BUILD)/top
+TOP_CONFIGS = default min max
+TOP_JOBS ?= $(shell nproc)
+
+TOP_SOURCES = $(abspath $(wildcard dv/harness/*.cpp dv/model/*.cpp dv/top/*.cpp dv/tests/cases/top/*.cpp))
+TOP_DEPENDS = $(TOP_SOURCES) $(wildcard dv/harness/*.h dv/harness/*.sv dv/model/*.h dv/tests/cases/top/*.h) \
+  $(wildcard $(RTL_DIR)/*/*.sv $(RTL_DIR)/*/*.f $(RTL_DIR)/*.f) dv/top/test.mk
+
+# -O1 on the evaluation code and -O0 on the rest cut the compile to a quarter of -Os for 20% more run time;
+# the builds that run one short test are compiled at -O0, which runs five times slower but compiles faster
+TOP_OPT_default ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+TOP_OPT_min ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+TOP_OPT_max ?= $(TOP_OPT_min)
+TOP_OPT_sim2 ?= $(TOP_OPT_min)
+TOP_CFLAGS = -std=c++17 $(addprefix -I,$(abspath dv/harness dv/model dv/top dv/tests/cases/top))
+TOP_FLAGS = --cc --exe --build --assert -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique --top-module tb_nt_bridge -o Vtb_nt_bridge \
+  -LDFLAGS -lz
+
+top_ports = $(patsubst NUM_PORTS=%,%,$(filter NUM_PORTS=%,$(PARAMS_$(1))))
+
+# $(call top_build_rule,DIR,BUILD,COMPILER)
+define top_build_rule
+$$(TOP_BUILD)/$(1)/Vtb_nt_bridge: $$(TOP_DEPENDS)
+	@mkdir -p $$(TOP_BUILD)/$(1)
+	@printf '%s\n' $$(foreach m,$$(BIND_TOPS),'$$(m) $$(m)_inst ();') >$$(TOP_BUILD)/$(1)/bind_instances.svh
+	$(3) $$(TOP_FLAGS) -MAKEFLAGS "$$(TOP_OPT_$(1))" -Mdir $$(TOP_BUILD)/$(1) -j $$(TOP_JOBS) $$(LINT_CFG) \
+	  $$(addprefix -G,$$(PARAMS_$(2))) -I$$(TOP_BUILD)/$(1) \
+	  -CFLAGS "$$(TOP_CFLAGS) -DNT_NUM_PORTS=$$(call top_ports,$(2))" \
+	  -f $$(DESIGN_F) -f $$(CHECK_F) dv/harness/tb_nt_bridge.sv $$(TOP_SOURCES)
+
+.PHONY: top-build-$(1)
+top-build-$(1): $$(TOP_BUILD)/$(1)/Vtb_nt_bridge
+endef
+
+$(foreach c,$(TOP_CONFIGS),$(eval $(call top_build_rule,$(c),$(c),verilator)))
+$(eval $(call top_build_rule,sim2,default,$(SIM2_VERILATE)))
+
+# builds are shared by the tests of one build, so a lock keeps parallel tests from compiling twice
+top_lock = mkdir -p $(TOP_BUILD) && flock $(TOP_BUILD)/$(1).lock $(MAKE) --no-print-directory top-build-$(1)
+
+# $(call top_test,NAME,BUILD DIR,TEST,SEED,TIMEOUT)
+define top_test
+TESTS += top_$(1)
+top_$(1)_TIMEOUT = $(5)
+.PHONY: test-top_$(1)
+test-top_$(1):
+	@$$(call top_lock,$(2))
+	@mkdir -p $$(TEST_BUILD)/top_$(1)
+	$$(TOP_BUILD)/$(2)/Vtb_nt_bridge +test=$(3) +seed=$(4) +out=$$(TEST_BUILD)/top_$(1) \
+	  +verilator+seed+$(4) +verilator+rand+reset+2
+endef
+
+$(eval $(call top_test,line_rate,default,line_rate,11,2400))
+$(eval $(call top_test,latency,default,latency,12,2400))
+$(eval $(call top_test,forwarding,default,forwarding,13,2400))
+$(eval $(call top_test,vlan,default,vlan,14,2400))
+$(eval $(call top_test,host,default,host,15,2400))
+$(eval $(call top_test,rx_errors,default,rx_errors,16,2400))
+$(eval $(call top_test,runt_storm,default,runt_storm,17,2400))
+$(eval $(call top_test,link_fault,default,link_fault,19,2400))
+$(eval $(call top_test,priority,default,priority,20,2400))
+$(eval $(call top_test,arbitration,default,arbitration,23,2400))
+$(eval $(call top_test,reset,default,reset,18,2400))
+$(eval $(call top_test,random_init,default,random_init,1234567,2400))
+$(eval $(call top_test,min_regression,min,regression,21,2400))
+$(eval $(call top_test,max_regression,max,regression,22,2400))
+$(eval $(call top_test,sim2_smoke,sim2,smoke,31,1800))
+
+# rewrite the scapy frame sets under dv/tests/cases/top
+TOP_VENV = $(TOP_BUILD)/venv
+.PHONY: top-frames
+top-frames:
+	@test -x $(TOP_VENV)/bin/python || python3 -m venv $(TOP_VENV)
+	$(TOP_VENV)/bin/python -m pip install -q scapy==2.8.0
+	$(TOP_VENV)/bin/python dv/tests/cases/top/gen_frames.py
