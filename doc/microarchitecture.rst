@@ -99,3 +99,28 @@ Time
 ----
 
 ``nt_time_if.now`` is the PTP time of the current cycle. A ``set`` or ``adjust`` pulse on ``nt_time_ctl_if`` in cycle c is seen in ``now`` from cycle c + 1.
+
+Protocol rules from the models
+==============================
+
+The MAC merge sublayer and sequence recovery are not built yet. Their protocol models (``model/``, run by ``make model``) settled the rules below, which bind their design, and each rule has a test case in the test plan.
+
+* A respond mPacket that arrives after a verify timer expired, but before the next verify is sent, completes verification.
+* A respond that arrives after the last verify attempt timed out, or after verification already succeeded, is ignored.
+* The one-fragment bound on an express frame's wait holds only while preemption is active. After a failed verification an express frame can wait for a whole preemptable frame.
+* A preemptable frame whose every mPacket is lost leaves no trace at the receiver and moves no counter.
+* When the last fragment of a preempted frame is lost, the reassembly stays open, and the next start or continuation fragment closes it and raises the assembly error counter.
+* In the recovery pipeline every write made between the state read and the compute stage is forwarded to the compute stage, including a write at the edge of the read itself, so frames of one function one, two or three cycles apart see each other's updates.
+
+Units
+=====
+
+.. toctree::
+   :maxdepth: 1
+
+   units/mac
+   units/ingress
+   units/classify
+   units/buffer
+   units/egress
+   units/regs

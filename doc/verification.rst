@@ -155,3 +155,45 @@ Limits
 ======
 
 The model does not track buffer occupancy, so admission is checked only at the reset thresholds and at thresholds that refuse a whole class. Admission drops of a port with ``TX_ENABLE`` clear, ``PREEMPT_CLASSES`` and a change of the time increment are not driven by any test. Preemption, stream filters, meters, replication and gates are outside this testbench until their registers are specified in the interface reference.
+
+Cases for units not yet built
+=============================
+
+These cases come from the design review and the protocol models. They have no test yet, because the units they exercise are not built, and each becomes a test when its unit lands.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Source
+     - Check
+   * - Gate list swap on an always-open class with a long frame at its head, preemption on and off
+     - design review R1
+     - no frame runs into the new list's closed window
+   * - Random keys inserted into every stream table build
+     - design review R3
+     - at least 90% of the entries accepted
+   * - All 256 stream gates switching together at the 32-cycle minimum, frames ending on each side of every change, and a refused short list
+     - design review R4
+     - gate answer at the frame's last-byte time, error status for the short list
+   * - Meter rates of 100 Mb/s, 1, 10 and 25 Gb/s over 400,000 cycles
+     - design review R10
+     - green and yellow rates within 0.5% by the bucket-corrected measure
+   * - PTP over UDP with and without the trailing octets, zero IPv4 checksum, IPv6 without the octets
+     - design review R11
+     - correction and checksum checked by ``tshark`` and by an independent checksum
+   * - Two copies of sequence number 100, the first with a bad FCS or marked red
+     - second review of the plan
+     - the good copy is forwarded, no meter tokens are taken and no source address is learned from the bad copy
+   * - Respond after a verify timeout, and after the last attempt
+     - MAC merge model
+     - verification succeeds in the first case and stays failed in the second
+   * - Express frame after a failed verification
+     - MAC merge model
+     - waits for the whole preemptable frame
+   * - Every mPacket of a preemptable frame lost, and the last fragment lost
+     - MAC merge model
+     - no counter for the first; the second raises the assembly error at the next fragment
+   * - Frames of one recovery function one, two and three cycles apart
+     - recovery pipeline model
+     - each sees the previous one's update
