@@ -148,7 +148,7 @@ A frame is discarded and counted once, by the first rule that applies in this or
      - FCS mismatch
      - ``RX_FCS_ERR``
 
-A runt is discarded inside its receive channel and never reaches the classification pipeline or the buffer. Every other frame, good or bad, is passed to the pipeline, which drops the bad ones, so a channel's frames are decided in order. A good frame is counted in ``RX_FRAMES`` and ``RX_BYTES`` (destination address to FCS). A frame that is oversize stops being stored and checked when it passes ``MAX_FRAME``, so a later error character in it is not seen. A port with ``PORT_CTRL.RX_ENABLE`` clear receives nothing and counts nothing.
+A frame under 64 bytes is discarded inside its receive channel, whatever else is wrong with it, and never reaches the classification pipeline or the buffer; it is counted by the first rule of the table that applies. Every other frame, good or bad, is passed to the pipeline, which drops the bad ones, so a channel's frames are decided in order. A good frame is counted in ``RX_FRAMES`` and ``RX_BYTES`` (destination address to FCS). A frame that is oversize stops being stored and checked when it passes ``MAX_FRAME``, so a later error character in it is not seen. A port with ``PORT_CTRL.RX_ENABLE`` clear receives nothing and counts nothing.
 
 The ingress timestamp of a frame is the time of the cycle in which its start character is on ``gmii_rxd``, plus ``RX_TS_OFFSET``.
 
@@ -222,7 +222,7 @@ Ingress processing
 
 Each port has two receive channels, express and preemptable, and the host has one. Channel ``2p`` is the express channel of port ``p``, channel ``2p + 1`` its preemptable channel, and channel ``2 * NUM_PORTS`` the host. Until the MAC merge sublayer is built every frame of a port arrives on its express channel.
 
-The end of a frame makes one request to the classification pipeline exactly five cycles (``RX_REQ_LATENCY``) after the cycle that holds its terminate character; the host channel makes its request five cycles after the cycle in which ``tlast`` is accepted. A channel queues up to two requests. The pipeline takes one request a cycle and picks by these rules, in order:
+The end of a frame of 64 bytes or more makes one request to the classification pipeline exactly five cycles (``RX_REQ_LATENCY``) after the cycle that holds its terminate character; the host channel makes its request five cycles after the cycle in which ``tlast`` is accepted. A channel queues up to two requests. The pipeline takes one request a cycle and picks by these rules, in order:
 
 1. a request that has waited 16 cycles or more (``ARB_AGE_LIMIT``), oldest first;
 2. a request of an express channel, oldest first;
@@ -274,7 +274,12 @@ The traffic class at egress port q is ``PCP_CLASS[q]`` applied to the frame's pr
 Buffer admission
 ================
 
-The buffer holds 65,536 cells of 32 bytes. A frame takes ``ceil(length / 32)`` cells, the length here being the stored length without FCS. A frame is admitted to each destination separately. A copy for port q and class c is admitted when port q has a free descriptor (2,048 a port) and either the class queue stays within ``CLASS_MIN_CELLS``, or it stays within ``CLASS_MAX_CELLS``, the port stays within ``PORT_MAX_CELLS`` and the shared pool stays within ``POOL_CELLS``. A copy that is refused counts in ``DROP_ADMISSION`` of the ingress port, once a frame. A frame with no admitted copy is dropped. A frame that finds no free cell while it is received, or whose channel cannot hold more pending cells, is dropped and counted in ``DROP_NO_BUFFER``.
+The buffer holds 65,536 cells of 32 bytes. A frame takes ``ceil(length / 32)`` cells, the length being the stored length without FCS. A frame is admitted to each destination separately, when its admission request is answered. A copy of a frame of n cells for port q and class c is admitted when port q has a free descriptor (2,048 a port) and either
+
+* the class queue with the copy stays within ``CLASS_MIN_CELLS`` and the pool with the frame stays within 65,536 minus ``HEADROOM_CELLS``, or
+* the class queue stays within ``CLASS_MAX_CELLS``, the port's queues within ``PORT_MAX_CELLS``, and the pool within both ``POOL_CELLS`` and 65,536 minus ``HEADROOM_CELLS``.
+
+The class and port counts hold the cells of every copy queued there and fall when that port's reader has read or discarded the copy. The pool holds the cells of every enqueued frame once, whatever its number of copies, and falls as each cell is freed. A copy that is refused counts in ``DROP_ADMISSION`` of the ingress port, once a frame. A frame with no admitted copy is dropped. A frame that finds no free cell while it is received, or whose channel cannot hold more pending cells, is dropped and counted in ``DROP_NO_BUFFER``. ``HEADROOM_CELLS`` keeps cells for frames being received or awaiting their verdict and for uneven use of the banks; its reset value covers both builds.
 
 Egress scheduling
 =================

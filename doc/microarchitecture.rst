@@ -38,12 +38,12 @@ The ``eop`` beat of a network frame comes exactly 3 cycles (``RX_EOP_LATENCY``) 
 Frame handle (``nt_wr_done_if``)
 --------------------------------
 
-The buffer pulses ``valid[c]`` exactly 1 cycle after every ``eop`` beat of channel c, with the frame's handle: the first cell of each bank, the bank of the frame's first cell, the cell count and ``nobuf``. ``nobuf`` is set when the frame could not be stored whole, and runts carry zero cells. The data and links of every cell of the frame are written to the banks no later than 8 cycles after the pulse.
+The buffer pulses ``valid[c]`` exactly 1 cycle after every ``eop`` beat of channel c, with the frame's handle: the first cell of each bank, the bank of the frame's first cell, the cell count and ``nobuf``. ``nobuf`` is set when the frame could not be stored whole, and a frame under 64 bytes carries zero cells. The data and links of every cell of the frame are written to the banks no later than 16 cycles after the pulse.
 
 Ingress request (``nt_req_if``)
 -------------------------------
 
-Each channel presents a request exactly 2 cycles after its ``eop`` beat (5 cycles after the terminate character), except for runts, which make none. A request stays on ``req[c]`` with ``valid[c]`` until the cycle in which ``ready[c]`` picks it. ``arrival`` holds the value of an 8-bit cycle counter, zero in the first cycle after reset, in the cycle the request was made. A channel queues two requests, and the arbitration bound keeps it from overflowing.
+Each channel presents a request exactly 2 cycles after its ``eop`` beat (5 cycles after the terminate character), except for frames under 64 bytes (``makes_request`` in ``nt_pkg``), which make none. A request stays on ``req[c]`` with ``valid[c]`` until the cycle in which ``ready[c]`` picks it. ``arrival`` holds the value of an 8-bit cycle counter, zero in the first cycle after reset, in the cycle the request was made. A channel queues two requests, and the arbitration bound keeps it from overflowing.
 
 Verdict (``nt_verdict_if``)
 ---------------------------
@@ -53,7 +53,7 @@ The pipeline gives each request one verdict exactly 16 cycles (``PIPE_LATENCY``)
 Admission (``nt_admit_if``)
 ---------------------------
 
-The pipeline asks once a frame, with its destination mask, the class for each destination and the cell count. The answer, the admitted subset of the destinations, comes exactly 2 cycles (``ADMIT_LATENCY``) later, and one request can be made every cycle. Admission charges the queue and port counts of every admitted copy when it answers, and counts the frame's cells in the pool.
+The pipeline asks once for every frame it will enqueue if admitted, and never for a frame it drops, with its destination mask, the class for each destination and the cell count. The answer, the admitted subset of the destinations, comes exactly 2 cycles (``ADMIT_LATENCY``) later, and one request can be made every cycle. Admission charges the queue and port counts of every admitted copy when it answers, and counts the frame's cells in the pool.
 
 Descriptor availability
 -----------------------

@@ -5,25 +5,204 @@ module nt_buffer
     localparam int NUM_BANKS = NUM_PORTS / 2,
     localparam int NUM_CHANNELS = 2 * NUM_PORTS + 1
 ) (
-    input  logic          clk,
-    input  logic          rst_n,
-    input  cfg_t          cfg,
-    nt_rx_bus_if.sink     rx,
-    nt_wr_done_if.source  wr_done,
-    nt_verdict_if.sink    verdict,
-    nt_admit_if.server    admit,
-    input  port_mask_t    desc_avail,
-    nt_bank_rd_if.server  bank_rd,
-    nt_free_if.sink       free,
-    nt_credit_if.sink     credit,
-    output logic          clear_done
+    input  logic                clk,
+    input  logic                rst_n,
+    input  cfg_t                cfg,
+           nt_rx_bus_if.sink    rx,
+           nt_wr_done_if.source wr_done,
+           nt_verdict_if.sink   verdict,
+           nt_admit_if.server   admit,
+    input  port_mask_t          desc_avail,
+           nt_bank_rd_if.server bank_rd,
+           nt_free_if.sink      free,
+           nt_credit_if.sink    credit,
+    output logic                clear_done
 );
-  assign wr_done.valid = '0;
-  assign wr_done.frame = '0;
-  assign admit.rsp_valid = 1'b0;
-  assign admit.rsp_admit = '0;
-  assign bank_rd.rsp_valid = '0;
-  assign bank_rd.rsp_data = '0;
-  assign bank_rd.rsp_link = '0;
-  assign clear_done = 1'b1;
+
+  // channel to bank wiring
+  logic [NUM_CHANNELS-1:0][NUM_BANKS-1:0] refill_req;
+  logic [NUM_BANKS-1:0][NUM_CHANNELS-1:0] refill_valid;
+  cell_t [NUM_BANKS-1:0] refill_cell;
+  logic [NUM_BANKS-1:0][CELL_COUNT_W-1:0] free_count;
+  logic [NUM_BANKS-1:0][BANK_W-1:0] best_bank;
+
+  logic [NUM_CHANNELS-1:0] head_valid;
+  logic [NUM_CHANNELS-1:0][BANK_W-1:0] head_bank;
+  cell_t [NUM_CHANNELS-1:0] head_cell;
+  logic [NUM_CHANNELS-1:0][CELL_BITS-1:0] head_data;
+  logic [NUM_CHANNELS-1:0] head_link_valid;
+  cell_t [NUM_CHANNELS-1:0] head_link_cell;
+  logic [NUM_CHANNELS-1:0] head_grant;
+  logic [NUM_CHANNELS-1:0] next_valid;
+  logic [NUM_CHANNELS-1:0][BANK_W-1:0] next_bank;
+  cell_t [NUM_CHANNELS-1:0] next_cell;
+  logic [NUM_CHANNELS-1:0][CELL_BITS-1:0] next_data;
+  logic [NUM_CHANNELS-1:0] next_link_valid;
+  cell_t [NUM_CHANNELS-1:0] next_link_cell;
+  logic [NUM_CHANNELS-1:0] next_grant;
+  logic [NUM_BANKS-1:0][NUM_CHANNELS-1:0] bank_write_grant;
+
+  logic [NUM_CHANNELS-1:0] ret_valid;
+  logic [NUM_CHANNELS-1:0][BANK_W-1:0] ret_bank;
+  cell_t [NUM_CHANNELS-1:0] ret_cell;
+  logic [NUM_CHANNELS-1:0] ret_grant;
+  logic [NUM_BANKS-1:0][NUM_CHANNELS-1:0] bank_ret_req;
+  logic [NUM_BANKS-1:0][NUM_CHANNELS-1:0] bank_ret_grant;
+
+  logic [NUM_CHANNELS-1:0] verdict_valid;
+
+  // cell writers
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_write
+    logic [NUM_BANKS-1:0] refill_valid_c;
+
+    for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_wire
+      assign refill_valid_c[b]  = refill_valid[b][c];
+      assign bank_ret_req[b][c] = ret_valid[c] && ret_bank[c] == BANK_W'(b);
+    end
+
+    always_comb begin
+      head_grant[c] = 1'b0;
+      next_grant[c] = 1'b0;
+      ret_grant[c]  = 1'b0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        head_grant[c] |= bank_write_grant[b][c] && head_bank[c] == BANK_W'(b);
+        next_grant[c] |= bank_write_grant[b][c] && next_bank[c] == BANK_W'(b) && next_valid[c];
+        ret_grant[c] |= bank_ret_grant[b][c];
+      end
+    end
+
+    assign verdict_valid[c] = verdict.valid && verdict.result.channel == CHANNEL_W'(c);
+
+    nt_buf_write #(
+        .NUM_BANKS(NUM_BANKS),
+        .CHANNEL  (c)
+    ) u_write (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .beat_valid     (rx.valid[c]),
+        .beat_data      (rx.data[c]),
+        .beat_keep      (rx.keep[c]),
+        .beat_sop       (rx.sop[c]),
+        .beat_eop       (rx.eop[c]),
+        .beat_err       (makes_request(rx.status[c]) ? rx.status[c].err : RX_RUNT),
+        .best_bank      (best_bank),
+        .refill_req     (refill_req[c]),
+        .refill_valid   (refill_valid_c),
+        .refill_cell    (refill_cell),
+        .head_valid     (head_valid[c]),
+        .head_bank      (head_bank[c]),
+        .head_cell      (head_cell[c]),
+        .head_data      (head_data[c]),
+        .head_link_valid(head_link_valid[c]),
+        .head_link_cell (head_link_cell[c]),
+        .head_grant     (head_grant[c]),
+        .next_valid     (next_valid[c]),
+        .next_bank_out  (next_bank[c]),
+        .next_cell      (next_cell[c]),
+        .next_data      (next_data[c]),
+        .next_link_valid(next_link_valid[c]),
+        .next_link_cell (next_link_cell[c]),
+        .next_grant     (next_grant[c]),
+        .done_valid     (wr_done.valid[c]),
+        .done_frame     (wr_done.frame[c]),
+        .verdict_valid  (verdict_valid[c]),
+        .verdict_enqueue(verdict.result.enqueue),
+        .ret_valid      (ret_valid[c]),
+        .ret_bank       (ret_bank[c]),
+        .ret_cell       (ret_cell[c]),
+        .ret_grant      (ret_grant[c])
+    );
+  end
+
+  // banks and their free lists
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    logic [NUM_CHANNELS-1:0] refill_req_b;
+
+    for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_chan
+      assign refill_req_b[c] = refill_req[c][b];
+    end
+
+    nt_buf_bank #(
+        .NUM_BANKS   (NUM_BANKS),
+        .NUM_CHANNELS(NUM_CHANNELS),
+        .BANK        (b)
+    ) u_bank (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .head_valid     (head_valid),
+        .head_bank      (head_bank),
+        .head_data      (head_data),
+        .head_cell      (head_cell),
+        .head_link_valid(head_link_valid),
+        .head_link_cell (head_link_cell),
+        .next_valid     (next_valid),
+        .next_bank      (next_bank),
+        .next_data      (next_data),
+        .next_cell      (next_cell),
+        .next_link_valid(next_link_valid),
+        .next_link_cell (next_link_cell),
+        .write_grant    (bank_write_grant[b]),
+        .read_valid     (bank_rd.req_valid[b]),
+        .read_cell      (bank_rd.req_cell[b][$clog2(TOTAL_CELLS/NUM_BANKS)-1:0]),
+        .rsp_valid      (bank_rd.rsp_valid[b]),
+        .rsp_data       (bank_rd.rsp_data[b]),
+        .rsp_link       (bank_rd.rsp_link[b])
+    );
+
+    nt_buf_free #(
+        .NUM_BANKS   (NUM_BANKS),
+        .NUM_CHANNELS(NUM_CHANNELS)
+    ) u_free (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .free_valid  (free.valid[b]),
+        .free_cell   (free.cell_index[b]),
+        .ret_req     (bank_ret_req[b]),
+        .ret_cell    (ret_cell),
+        .ret_grant   (bank_ret_grant[b]),
+        .refill_req  (refill_req_b),
+        .refill_valid(refill_valid[b]),
+        .refill_cell (refill_cell[b]),
+        .free_count  (free_count[b])
+    );
+  end
+
+  nt_buf_balance #(
+      .NUM_BANKS(NUM_BANKS)
+  ) u_balance (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .free_count(free_count),
+      .best_bank (best_bank)
+  );
+
+  nt_buf_admit #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_admit (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg         (cfg),
+      .req_valid   (admit.req_valid),
+      .req_dest    (admit.req_dest),
+      .req_class   (admit.req_class),
+      .req_cells   (admit.req_cells),
+      .rsp_valid   (admit.rsp_valid),
+      .rsp_admit   (admit.rsp_admit),
+      .desc_avail  (desc_avail),
+      .credit_valid(credit.valid),
+      .credit_class(credit.tclass),
+      .credit_cells(credit.cells),
+      .free_valid  (free.valid)
+  );
+
+  // the free lists start from their never-used counters, so no RAM is cleared and
+  // the buffer is ready once every channel holds its spare cells
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clear_done <= 1'b0;
+    end else if (refill_req == '0) begin
+      clear_done <= 1'b1;
+    end
+  end
+
 endmodule

@@ -87,7 +87,7 @@ module nt_ingress
       entry.parse = parse;
     end
 
-    assign push = parse_valid && (eop_status.err != RX_RUNT);
+    assign push = parse_valid && makes_request(eop_status);
     assign pop  = req.valid[c] && req.ready[c];
 
     nt_fifo #(

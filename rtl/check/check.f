@@ -1,2 +1,33 @@
 rtl/check/nt_common_bind.sv
 rtl/check/nt_fifo_check.sv
+rtl/check/nt_classify_arb_check.sv
+rtl/check/nt_classify_fdb_check.sv
+rtl/check/nt_classify_check.sv
+rtl/check/nt_classify_bind.sv
+rtl/check/nt_regs_check.sv
+rtl/check/nt_regs_txts_check.sv
+rtl/check/nt_regs_bind.sv
+rtl/check/nt_stats_check.sv
+rtl/check/nt_stats_bind.sv
+rtl/check/nt_buf_check.sv
+rtl/check/nt_buf_write_check.sv
+rtl/check/nt_buf_free_check.sv
+rtl/check/nt_buf_admit_check.sv
+rtl/check/nt_buf_bind.sv
+rtl/check/nt_ingress_capture_check.sv
+rtl/check/nt_ingress_parser_check.sv
+rtl/check/nt_ingress_check.sv
+rtl/check/nt_ingress_bind.sv
+rtl/check/nt_ingress_capture_bind.sv
+rtl/check/nt_host_check.sv
+rtl/check/nt_host_bind.sv
+rtl/check/nt_egress_check.sv
+rtl/check/nt_egress_queue_check.sv
+rtl/check/nt_egress_read_check.sv
+rtl/check/nt_egress_count_check.sv
+rtl/check/nt_egress_reader_check.sv
+rtl/check/nt_egress_bind.sv
+rtl/check/nt_mac_rx_check.sv
+rtl/check/nt_mac_tx_check.sv
+rtl/check/nt_mac_port_check.sv
+rtl/check/nt_mac_bind.sv

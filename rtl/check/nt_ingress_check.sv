@@ -35,7 +35,7 @@ module nt_ingress_check
     ingress_req_t       req_q;
 
     assign frame_end   = rx_valid[c] && rx_eop[c];
-    assign request_end = frame_end && rx_status[c].err != RX_RUNT;
+    assign request_end = frame_end && makes_request(rx_status[c]);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin

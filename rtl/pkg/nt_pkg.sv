@@ -296,6 +296,11 @@ package nt_pkg;
     TBL_BAD_ARG   = 2'd3
   } tbl_status_e;
 
+  // a frame under 64 bytes never reaches the pipeline, whatever else is wrong with it
+  function automatic logic makes_request(input rx_status_t status);
+    return status.err != RX_RUNT && status.length >= LEN_W'(MIN_FRAME - FCS_BYTES);
+  endfunction
+
   function automatic int unsigned clog2_min1(int unsigned value);
     return (value <= 2) ? 1 : $clog2(value);
   endfunction

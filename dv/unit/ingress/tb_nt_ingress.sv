@@ -196,7 +196,7 @@ module tb_nt_ingress #(
           pending_push[c] = 1'b0;
         end
         if (rx.valid[c] && rx.eop[c]) begin
-          if (rx.status[c].err != RX_RUNT) begin
+          if (rx.status[c].err != RX_RUNT && rx.status[c].length >= 60) begin
             pending_push[c] = 1'b1;
             pending_req[c] = '0;
             pending_req[c].channel = CHANNEL_W'(c);

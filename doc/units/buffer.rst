@@ -1,0 +1,192 @@
+=====================
+Shared buffer manager
+=====================
+
+The shared buffer manager (``nt_buffer``) stores every received frame in 32-byte cells, keeps the free cells of each bank, answers admission requests and serves the egress block's cell reads. The buffer has 65,536 cells in ``NUM_BANKS = NUM_PORTS / 2`` banks, so a bank holds 16,384 cells in the eight-port build and 32,768 in the four-port build, and a cell index (``cell_t``) is an index within its bank. Each bank takes one data write, one link write and one read a cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Instances
+     - Work
+   * - ``nt_buf_write``
+     - one a receive channel
+     - cell assembly, bank choice, spare cells, cell FIFO, frame handle, pending list, returns
+   * - ``nt_buf_bank``
+     - one a bank
+     - write arbitration, data RAM and link RAM, reads
+   * - ``nt_buf_free``
+     - one a bank
+     - free list, free count, refill of the channels' spare cells, free and return arbitration
+   * - ``nt_buf_balance``
+     - one
+     - first-bank choice from the banks' free counts
+   * - ``nt_buf_admit``
+     - one
+     - queue, port and pool counts, admission decisions, credits
+   * - ``nt_buf_arb``
+     - in the above
+     - round-robin arbiter
+
+Cell writer
+===========
+
+Each channel assembles its 64-bit beats into cells of four beats. A frame's last cell may be partial. A frame takes no cell until it reaches 60 stored bytes (64 with its FCS). The first cell is held in the writer until the eighth beat shows the frame has at least 60 bytes, and the frame's first two cells then take their indices together. A frame that ends earlier takes no cell and its handle carries zero cells, so a runt never takes a cell.
+
+The first cell goes to the bank chosen by ``nt_buf_balance`` and cell k to bank ``(b0 + k) mod NUM_BANKS``. The link stored with cell k is the index of cell ``k + NUM_BANKS``, in the same bank. It is written into the bank's link RAM together with the data of cell ``k + NUM_BANKS``, at the address of cell k, so the two writes of one cell share one grant.
+
+The first bank is the bank with the most free cells, counted in units of 64 cells. Banks whose counts fall in the same unit are tied, and a tie goes to the channel's preferred bank, which starts at ``(channel / 2) mod NUM_BANKS`` and advances by one bank with every frame. The coarse count makes channels whose frames end in one cycle spread over the banks instead of all taking the single fullest bank, which would put all their first cells on one bank's write port. Once the banks differ by more than one unit, every new frame starts in the fullest bank until they are even again.
+
+Cell indices are taken from spare cells that each channel holds ahead, two for each bank. A cell is given its index when it enters the cell FIFO, so the handle can name the first cell of every bank one cycle after ``eop`` whatever the state of the bank write ports. The writer pulses ``wr_done.valid[c]`` with the handle exactly one cycle after every ``eop`` beat.
+
+A channel refuses a frame (``nobuf``) when a cell finds no spare in its bank, or when the pending list or the cell FIFO has no room. The frame then writes no more cells, its handle carries ``nobuf`` and the cells it already took, and its drop verdict returns them. The cell FIFO never refuses a cell while the write bound below holds, and an assertion checks it.
+
+Bank write arbitration
+======================
+
+Every channel offers the cell at the head of its FIFO to that cell's bank, and the cell behind it to its own bank when that bank is a different one. Each bank grants one of the cells offered to it a cycle by round robin over the channels, and the granted cell's data and link are written to the bank's RAMs in the grant cycle. A cell written ahead of the head is marked and leaves the FIFO with the head. The second offer lets the two cells of a frame that reaches 60 bytes go to their two banks at once, so neither waits behind the other.
+
+The cell FIFO holds eight cells. The bound rests on two facts. First, beats arrive at most one a cycle and a cell holds four beats, so a channel pushes at most two cells in one cycle (when a frame reaches 60 bytes), at most one in the next cycle, and otherwise at most one in four cycles. Second, every cell is written within 16 cycles of its push (``cell_written_in_time``). In any 16 cycles a channel therefore pushes at most 2 + 1 + 16 / 4 = 7 cells, fewer than eight. ``cell_fifo_never_full`` checks that no cell is ever refused for lack of FIFO room.
+
+The 16-cycle write bound is checked, not proved. Round robin grants an offered cell within ``NUM_CHANNELS - 1`` cycles, and the bank load at line rate is at most 2.25 cells a cycle against four write ports (1.25 against two in the four-port build), so queues stay short. The worst case is many channels ending short frames in one cycle. With 17 channels ending three-cell frames together, up to 13 cells meet at one bank. The longest waits measured from push to write are in the results table below.
+
+Free list
+=========
+
+Each bank keeps its free cells as a counter of never-used cells and a FIFO of freed cells. After reset the counter hands out cells 0, 1, 2 and so on, and the FIFO is used once the counter reaches the end of the bank. The FIFO sits in a RAM of one entry a cell, and four entries are held ready in flops, so the list gives one cell every cycle and no RAM is cleared after reset. ``clear_done`` rises once every channel holds its spare cells, which takes about 40 cycles after reset.
+
+The free list gives at most one cell a cycle, to the channel picked by round robin among those whose spares for the bank are not full. The FIFO's write port takes one cell a cycle. A free from the egress block always takes it, and a channel's return waits for a cycle without a free, the returning channels being served by round robin.
+
+The bank's free count, used for the first-bank choice, is the number of cells in the list. Cells in the channels' spares are not in it.
+
+Pending lists
+=============
+
+Each channel keeps every cell it has written for frames still without a verdict in a pending list of 128 entries, one per cell, in the order written. A list of frame records (32 entries) holds each frame's cell count and ``nobuf``, and verdicts queue in the same order, because every frame except a runt gets exactly one verdict and a channel's verdicts come in the order of its frames.
+
+An enqueue verdict releases the oldest frame's cells to the queues in one cycle. A drop verdict returns them to their banks' free lists, one cell a cycle read from the list, each waiting for its bank's write port as above.
+
+The list must hold the largest frame, 64 cells, plus the cells of the frames that follow it before its verdict returns and its return ends. The verdict comes at most 2 + 32 + 16 = 50 cycles after ``eop``, in which the channel writes at most 50 / 4 + 3 cells, about 16. A 64-cell return takes at least 64 more cycles, adding about 16 cells, so 64 + 16 + 16 = 96 entries cover the line-rate case with room for returns delayed by frees. A frame that meets a full list is refused (``nobuf``).
+
+Admission
+=========
+
+The pipeline asks once a frame with the destination mask, each destination's class and the frame's cell count n. The answer comes two cycles later and admits each destination separately.
+
+A copy for port q and class c is admitted when ``desc_avail[q]`` is high and either
+
+* the reserved rule holds: ``queue[q][c] + n <= CLASS_MIN_CELLS[q][c]`` and ``pool + n <= 65,536 - HEADROOM_CELLS``, or
+* the shared rule holds: ``queue[q][c] + n <= CLASS_MAX_CELLS[q][c]``, ``port[q] + n <= PORT_MAX_CELLS[q]``, ``pool + n <= POOL_CELLS`` and ``pool + n <= 65,536 - HEADROOM_CELLS``.
+
+``desc_avail`` is sampled in the cycle after the request. A port that is not built (ports 4 to 7 in the four-port build) is never admitted.
+
+The counts are kept as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Count
+     - Rises
+     - Falls
+   * - ``queue[q][c]``
+     - by n for each admitted copy to port q in class c, in the answer cycle
+     - by the credit's cells when reader 2q or 2q + 1 (or the host reader for port 8) credits class c
+   * - ``port[q]``
+     - by n for each admitted copy to port q
+     - by the cells of every credit of port q's readers
+   * - ``pool``
+     - by n once a frame when at least one copy is admitted
+     - by one for every cell freed by the egress block
+
+The pool therefore counts every cell held by an enqueued frame once, whatever the number of copies. Cells of frames without a verdict, and cells returned by a drop verdict, are never in the pool.
+
+A request reads its counts in the cycle it is made and adds the charges of the two requests before it, whose answers have not yet reached the counters, so back-to-back frames to one queue are counted exactly. Credits and frees reach the counters two cycles after they are presented, which only makes a request see a count higher than it is.
+
+Headroom
+--------
+
+The pool never exceeds ``65,536 - HEADROOM_CELLS``, because both rules check it. The cells in use are the pool plus the cells outside it: those in pending lists and spares. Allocation in a bank never fails while
+
+``HEADROOM_CELLS >= P + NUM_BANKS * I``
+
+where P is the most cells outside the pool and I the largest difference between a bank's use and the mean use of all banks. P is 17 x 128 + 17 x 4 x 2 = 2,312 cells in the eight-port build and 9 x 128 + 9 x 2 x 2 = 1,188 in the four-port build. I is not bounded by proof. The first-bank rule keeps banks within one 64-cell unit of each other as long as new frames arrive, and the imbalance test (below) measured the largest spread. Taking I = 256 gives 3,336 cells in the eight-port build and 1,700 in the four-port build, within the reset value of 4,096.
+
+Reads
+=====
+
+A read of cell ``req_cell[b]`` reads the bank's data RAM and link RAM in the request cycle, and the RAM outputs are registered once more, so ``rsp_valid[b]``, ``rsp_data[b]`` and ``rsp_link[b]`` come exactly two cycles later. Every read is accepted.
+
+Verification
+============
+
+The checkers in ``nt_buf_check``, ``nt_buf_write_check``, ``nt_buf_free_check`` and ``nt_buf_admit_check`` are bound by ``nt_buf_bind``. They check that every cell leaves its free list once and comes back once (a shadow bit a cell), that no count falls below zero or passes its limit, that no FIFO overflows, the handle one cycle after ``eop``, the read answer two cycles after its request, the write bound, that a channel never offers two cells to one bank, that a ``nobuf`` frame gets a drop verdict, and that each reader credits its own port.
+
+The testbench ``tb_nt_buffer`` drives ``nt_buffer``'s interfaces directly. A behavioural pipeline picks each frame 16 to 40 cycles after ``eop``, one a cycle, oldest first and in channel order, asks for admission, and gives the verdict with the answer three cycles after the pick. It predicts every admission answer from its own counts. A behavioural egress block reads every enqueued copy back through the bank read port, following the links, checks every byte, frees each cell on its last read and sends credits. It keeps the owner of every cell it has learned and fails when two live frames hold one cell. After each scenario the testbench checks that every cell is back in a free list or a spare, that every pending list is empty and that every count is zero. Each run plays five scenarios, each from reset:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scenario
+     - Traffic
+     - Passes when
+   * - random
+     - random lengths with runts and short frames, receive errors, multicast, random drops, blocked ports, tight thresholds on port 2, descriptor shortages, reset in mid-traffic
+     - every answer matches the prediction and every byte read matches
+   * - align
+     - all 17 channels end minimum frames in one cycle for six frames, then every express channel and the host at line rate with aligned ends, 60 and 65 stored bytes
+     - no frame is refused or dropped
+   * - line
+     - every express channel and the host at line rate with aligned ends, 60 and 65 stored bytes
+     - no frame is refused or dropped
+   * - imbalance
+     - two-cell frames alternating between a blocked port 3 and port 1, with a 1,500-byte stream at line rate to a third port
+     - the stream loses no frame
+   * - flood
+     - floods to every port, ports 1 and 8 blocked for a time, tight class and port limits, descriptor shortage on ports 0 and 2
+     - every answer matches the prediction (partial multicast admission) and all counts return to zero
+
+The results below are from ``make test-buffer`` (eight ports) and ``make test-buffer4`` (four ports) with ``TEST_SEED=1``. Seeds 2 to 5 pass as well. The wait is the longest time from a cell's push to its write, and the imbalance the largest difference between two banks' free counts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scenario
+     - Wait, eight ports
+     - Imbalance, eight ports
+     - Wait, four ports
+     - Imbalance, four ports
+   * - random
+     - 8
+     - 27
+     - 7
+     - 17
+   * - align
+     - 15
+     - 17
+     - 9
+     - 4
+   * - line
+     - 7
+     - 5
+     - 7
+     - 4
+   * - imbalance
+     - 7
+     - 22
+     - 3
+     - 4
+   * - flood
+     - 12
+     - 34
+     - 5
+     - 15
+
+In the first six frames of the align scenario 17 frames end in every cycle of ten, which is more than the pipeline takes, so 138 of their verdicts come later than 50 cycles after ``eop`` in the eight-port build. That phase goes beyond line rate on purpose and is kept as a stress of the write path.
+
+Limitations
+===========
+
+* The write bound of the specification (data and links written no later than 8 cycles after the handle, 9 cycles after the push of the last cells) holds at line rate (7 cycles in the line scenario) but not when all 17 channels end three-cell frames together (15 cycles in the align scenario). All writes still end before the earliest verdict, 18 cycles after ``eop``.
+* Returns wait for cycles without a free, so a bank freed every cycle by the egress block delays returns to it without bound. The channel's pending list then fills and refuses frames, but frames without cells (short frames with a receive error, and frames refused at 60 bytes) still take a frame record each, and the 32 records can overflow (``record_room``) if the stall lasts long enough.
+* The bank imbalance figure I is measured, not proved.

@@ -1,0 +1,18 @@
+BUFFER_TB_FILES = -f $(RTL_DIR)/pkg/pkg.f -f $(RTL_DIR)/if/if.f -f $(RTL_DIR)/common/common.f \
+  -f $(RTL_DIR)/buf/buf.f $(RTL_DIR)/check/nt_fifo_check.sv $(RTL_DIR)/check/nt_common_bind.sv \
+  $(RTL_DIR)/check/nt_buf_check.sv $(RTL_DIR)/check/nt_buf_write_check.sv \
+  $(RTL_DIR)/check/nt_buf_free_check.sv $(RTL_DIR)/check/nt_buf_admit_check.sv \
+  $(RTL_DIR)/check/nt_buf_bind.sv dv/unit/buffer/tb_nt_buffer.sv
+
+# random traffic with a reset, worst write alignment, bank imbalance, floods
+buffer_TOP = tb_nt_buffer
+buffer_FILES = $(BUFFER_TB_FILES)
+buffer_FLAGS = -GRUN_CYCLES=20000 -MAKEFLAGS OPT_FAST=-O1
+buffer_TIMEOUT = 900
+$(eval $(call unit_test,buffer))
+
+buffer4_TOP = tb_nt_buffer
+buffer4_FILES = $(BUFFER_TB_FILES)
+buffer4_FLAGS = -GNUM_PORTS=4 -GRUN_CYCLES=20000 -MAKEFLAGS OPT_FAST=-O1
+buffer4_TIMEOUT = 900
+$(eval $(call unit_test,buffer4))

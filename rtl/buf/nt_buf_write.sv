@@ -1,0 +1,569 @@
+module nt_buf_write
+  import nt_pkg::*;
+#(
+    parameter int NUM_BANKS = 4,
+    parameter int CHANNEL = 0,
+    parameter int CELL_FIFO_DEPTH = 8,
+    parameter int PENDING_DEPTH = 128,
+    parameter int FRAME_DEPTH = 32,
+    parameter int SPARE_DEPTH = 2,
+    localparam int FIFO_PTR_W = $clog2(CELL_FIFO_DEPTH),
+    localparam int FIFO_COUNT_W = $clog2(CELL_FIFO_DEPTH + 1),
+    localparam int PEND_PTR_W = $clog2(PENDING_DEPTH),
+    localparam int PEND_ENTRY_W = BANK_W + CELL_W,
+    localparam int SPARE_COUNT_W = $clog2(SPARE_DEPTH + 1),
+    localparam int RECORD_W = 1 + FRAME_CELLS_W,
+    localparam int SEL_W = clog2_min1(NUM_BANKS)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic           beat_valid,
+    input logic    [63:0] beat_data,
+    input logic    [ 7:0] beat_keep,
+    input logic           beat_sop,
+    input logic           beat_eop,
+    input rx_err_e        beat_err,
+
+    input logic [NUM_BANKS-1:0][BANK_W-1:0] best_bank,
+
+    output logic  [NUM_BANKS-1:0] refill_req,
+    input  logic  [NUM_BANKS-1:0] refill_valid,
+    input  cell_t [NUM_BANKS-1:0] refill_cell,
+
+    output logic                  head_valid,
+    output logic  [   BANK_W-1:0] head_bank,
+    output cell_t                 head_cell,
+    output logic  [CELL_BITS-1:0] head_data,
+    output logic                  head_link_valid,
+    output cell_t                 head_link_cell,
+    input  logic                  head_grant,
+
+    output logic                  next_valid,
+    output logic  [   BANK_W-1:0] next_bank_out,
+    output cell_t                 next_cell,
+    output logic  [CELL_BITS-1:0] next_data,
+    output logic                  next_link_valid,
+    output cell_t                 next_link_cell,
+    input  logic                  next_grant,
+
+    output logic   done_valid,
+    output frame_t done_frame,
+
+    input logic verdict_valid,
+    input logic verdict_enqueue,
+
+    output logic               ret_valid,
+    output logic  [BANK_W-1:0] ret_bank,
+    output cell_t              ret_cell,
+    input  logic               ret_grant
+);
+
+  localparam int BEAT_BITS = 64;
+  localparam int BEATS_PER_CELL = CELL_BITS / BEAT_BITS;
+  localparam int QUALIFY_BEAT = 7;
+  localparam int QUALIFY_KEEP_BIT = 3;
+  localparam logic [BANK_W-1:0] LAST_BANK = BANK_W'(NUM_BANKS - 1);
+  localparam logic [BANK_W-1:0] PREF_RESET = BANK_W'((CHANNEL / 2) % NUM_BANKS);
+
+  function automatic logic [BANK_W-1:0] next_bank(input logic [BANK_W-1:0] bank);
+    return (bank == LAST_BANK) ? '0 : bank + 1'b1;
+  endfunction
+
+  // frame state
+  logic                      in_frame_q;
+  logic  [              1:0] slot_q;
+  logic  [              2:0] frame_beat_q;
+  logic                      qualified_q;
+  logic                      nobuf_q;
+  logic  [FRAME_CELLS_W-1:0] cells_q;
+  logic  [       BANK_W-1:0] bank_next_q;
+  logic  [       BANK_W-1:0] first_bank_q;
+  logic  [       BANK_W-1:0] pref_q;
+  logic  [    NUM_BANKS-1:0] have_last_q;
+  cell_t                     last_cell_q      [      NUM_BANKS];
+  cell_t                     first_cell_q     [      NUM_BANKS];
+  logic  [    CELL_BITS-1:0] assembly_q;
+  logic  [    CELL_BITS-1:0] held_q;
+
+  // spare cells taken ahead from the free lists
+  cell_t                     spare_q          [      NUM_BANKS] [SPARE_DEPTH];
+  logic  [SPARE_COUNT_W-1:0] spare_count_q    [      NUM_BANKS];
+
+  // cell FIFO
+  logic  [    CELL_BITS-1:0] fifo_data_q      [CELL_FIFO_DEPTH];
+  logic  [       BANK_W-1:0] fifo_bank_q      [CELL_FIFO_DEPTH];
+  cell_t                     fifo_cell_q      [CELL_FIFO_DEPTH];
+  logic                      fifo_link_valid_q[CELL_FIFO_DEPTH];
+  cell_t                     fifo_link_cell_q [CELL_FIFO_DEPTH];
+  logic  [   FIFO_PTR_W-1:0] fifo_read_q;
+  logic  [   FIFO_PTR_W-1:0] fifo_write_q;
+  logic  [ FIFO_COUNT_W-1:0] fifo_count_q;
+
+  // pending list
+  logic  [     PEND_PTR_W:0] pend_write_q;
+  logic  [     PEND_PTR_W:0] pend_head_q;
+  logic  [     PEND_PTR_W:0] pend_read_q;
+  logic                      late_valid_q;
+  logic  [ PEND_ENTRY_W-1:0] late_entry_q;
+
+  // current beat, seen against the frame state
+  logic  [              1:0] slot;
+  logic  [              2:0] frame_beat;
+  logic                      qualified;
+  logic                      nobuf;
+  logic  [FRAME_CELLS_W-1:0] cells;
+  logic  [    NUM_BANKS-1:0] have_last;
+  logic  [    CELL_BITS-1:0] cell_now;
+  logic                      complete;
+  logic                      qualify_now;
+  logic                      hold_now;
+
+  assign slot = beat_sop ? '0 : slot_q;
+  assign frame_beat = beat_sop ? '0 : frame_beat_q;
+  assign qualified = beat_sop ? 1'b0 : qualified_q;
+  assign nobuf = beat_sop ? 1'b0 : nobuf_q;
+  assign cells = beat_sop ? '0 : cells_q;
+  assign have_last = beat_sop ? '0 : have_last_q;
+
+  always_comb begin
+    cell_now = assembly_q;
+    cell_now[slot*BEAT_BITS+:BEAT_BITS] = beat_data;
+  end
+
+  assign complete = beat_valid && (slot == 2'(BEATS_PER_CELL - 1) || beat_eop);
+  assign qualify_now = beat_valid && !qualified && frame_beat == 3'(QUALIFY_BEAT) &&
+      (!beat_eop || beat_keep[QUALIFY_KEEP_BIT]);
+  assign hold_now = beat_valid && !qualified && !qualify_now && slot == 2'(BEATS_PER_CELL - 1);
+
+  // cells asked for this beat and their banks
+  logic [1:0] want;
+  logic [BANK_W-1:0] bank_a;
+  logic [BANK_W-1:0] bank_b;
+  logic [SEL_W-1:0] sel_a;
+  logic [SEL_W-1:0] sel_b;
+  logic spares_ok;
+  logic fifo_ok;
+  logic pend_ok;
+  logic [PEND_PTR_W:0] pend_stored;
+  logic [PEND_PTR_W+1:0] pend_used;
+  logic assign_ok;
+  logic [1:0] take;
+
+  always_comb begin
+    want = 2'd0;
+    if (qualify_now) begin
+      want = 2'd2;
+    end else if (qualified && complete) begin
+      want = 2'd1;
+    end
+  end
+
+  assign bank_a = qualify_now ? best_bank[pref_q[SEL_W-1:0]] : bank_next_q;
+  assign bank_b = next_bank(bank_a);
+  assign sel_a = bank_a[SEL_W-1:0];
+  assign sel_b = bank_b[SEL_W-1:0];
+
+  assign pend_stored = pend_write_q - pend_head_q;
+  assign pend_used = (PEND_PTR_W + 2)'(pend_stored) + (PEND_PTR_W + 2)'(late_valid_q);
+  assign spares_ok = spare_count_q[sel_a] != '0 && (want != 2'd2 || spare_count_q[sel_b] != '0);
+  assign fifo_ok = 32'(fifo_count_q) + 32'(want) <= CELL_FIFO_DEPTH;
+  assign pend_ok = 32'(pend_used) + 32'(want) <= PENDING_DEPTH;
+  assign assign_ok = want != 2'd0 && !nobuf && spares_ok && fifo_ok && pend_ok;
+  assign take = assign_ok ? want : 2'd0;
+
+  // cells given out this beat
+  cell_t cell_a;
+  cell_t cell_b;
+  logic  link_a_valid;
+  cell_t link_a_cell;
+
+  assign cell_a = spare_q[sel_a][0];
+  assign cell_b = spare_q[sel_b][0];
+  assign link_a_valid = have_last[sel_a];
+  assign link_a_cell = last_cell_q[sel_a];
+
+  // frame state after this beat
+  logic [NUM_BANKS-1:0] have_last_next;
+  cell_t last_cell_next[NUM_BANKS];
+  cell_t first_cell_next[NUM_BANKS];
+  logic [FRAME_CELLS_W-1:0] cells_next;
+  logic nobuf_next;
+  logic [BANK_W-1:0] first_bank_next;
+
+  always_comb begin
+    have_last_next  = have_last;
+    last_cell_next  = last_cell_q;
+    first_cell_next = first_cell_q;
+    if (take != 2'd0) begin
+      have_last_next[sel_a] = 1'b1;
+      last_cell_next[sel_a] = cell_a;
+      if (!have_last[sel_a]) begin
+        first_cell_next[sel_a] = cell_a;
+      end
+    end
+    if (take == 2'd2) begin
+      have_last_next[sel_b]  = 1'b1;
+      last_cell_next[sel_b]  = cell_b;
+      first_cell_next[sel_b] = cell_b;
+    end
+  end
+
+  assign cells_next = cells + FRAME_CELLS_W'(take);
+  assign nobuf_next = nobuf || (want != 2'd0 && !assign_ok);
+  assign first_bank_next = qualify_now ? bank_a : first_bank_q;
+
+  // frame state registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_frame_q <= 1'b0;
+      slot_q <= '0;
+      frame_beat_q <= '0;
+      qualified_q <= 1'b0;
+      nobuf_q <= 1'b0;
+      cells_q <= '0;
+      bank_next_q <= '0;
+      first_bank_q <= '0;
+      pref_q <= PREF_RESET;
+      have_last_q <= '0;
+    end else if (beat_valid) begin
+      in_frame_q <= !beat_eop;
+      slot_q <= slot + 1'b1;
+      if (frame_beat != 3'(QUALIFY_BEAT)) begin
+        frame_beat_q <= frame_beat + 1'b1;
+      end else begin
+        frame_beat_q <= frame_beat;
+      end
+      qualified_q <= qualified || qualify_now;
+      nobuf_q <= nobuf_next;
+      cells_q <= cells_next;
+      first_bank_q <= first_bank_next;
+      have_last_q <= have_last_next;
+      if (take == 2'd2) begin
+        bank_next_q <= next_bank(bank_b);
+      end else if (take == 2'd1) begin
+        bank_next_q <= bank_b;
+      end
+      if (qualify_now) begin
+        pref_q <= next_bank(pref_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_valid) begin
+      assembly_q   <= cell_now;
+      last_cell_q  <= last_cell_next;
+      first_cell_q <= first_cell_next;
+    end
+    if (hold_now) begin
+      held_q <= cell_now;
+    end
+  end
+
+  // frame handle, one cycle after eop
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done_valid <= 1'b0;
+    end else begin
+      done_valid <= beat_valid && beat_eop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_valid && beat_eop) begin
+      done_frame.first_cell <= '0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (have_last_next[b]) begin
+          done_frame.first_cell[b] <= first_cell_next[b];
+        end
+      end
+      done_frame.first_bank <= (cells_next != '0) ? first_bank_next : '0;
+      done_frame.cells <= cells_next;
+      done_frame.nobuf <= nobuf_next;
+    end
+  end
+
+  // spares
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_spare
+    logic taken;
+    logic [SPARE_COUNT_W-1:0] remaining;
+
+    assign taken = (take != 2'd0 && bank_a == BANK_W'(b)) || (take == 2'd2 && bank_b == BANK_W'(b));
+    assign remaining = spare_count_q[b] - SPARE_COUNT_W'(taken);
+    assign refill_req[b] = 32'(spare_count_q[b]) + 32'(refill_valid[b]) < SPARE_DEPTH;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        spare_count_q[b] <= '0;
+      end else begin
+        spare_count_q[b] <= remaining + SPARE_COUNT_W'(refill_valid[b]);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      for (int s = 0; s < SPARE_DEPTH; s++) begin
+        if (refill_valid[b] && remaining == SPARE_COUNT_W'(s)) begin
+          spare_q[b][s] <= refill_cell[b];
+        end else if (taken && s < SPARE_DEPTH - 1) begin
+          spare_q[b][s] <= spare_q[b][s+1];
+        end
+      end
+    end
+  end
+
+  // cell FIFO, two pushes when a frame qualifies and two cells offered to the banks: the
+  // entry behind the head may be written first when it goes to another bank, so that a frame's
+  // first two cells never wait on each other
+  logic [FIFO_PTR_W-1:0] fifo_write_b;
+  logic [FIFO_PTR_W-1:0] fifo_next;
+  logic next_written_q;
+  logic [1:0] fifo_pop;
+
+  assign fifo_write_b = fifo_write_q + 1'b1;
+  assign fifo_next = fifo_read_q + 1'b1;
+  assign fifo_pop = head_grant ? ((next_written_q || next_grant) ? 2'd2 : 2'd1) : 2'd0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      next_written_q <= 1'b0;
+    end else if (head_grant) begin
+      next_written_q <= 1'b0;
+    end else if (next_grant) begin
+      next_written_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take != 2'd0) begin
+      fifo_data_q[fifo_write_q] <= (take == 2'd2) ? held_q : cell_now;
+      fifo_bank_q[fifo_write_q] <= bank_a;
+      fifo_cell_q[fifo_write_q] <= cell_a;
+      fifo_link_valid_q[fifo_write_q] <= (take == 2'd1) && link_a_valid;
+      fifo_link_cell_q[fifo_write_q] <= link_a_cell;
+    end
+    if (take == 2'd2) begin
+      fifo_data_q[fifo_write_b] <= cell_now;
+      fifo_bank_q[fifo_write_b] <= bank_b;
+      fifo_cell_q[fifo_write_b] <= cell_b;
+      fifo_link_valid_q[fifo_write_b] <= 1'b0;
+      fifo_link_cell_q[fifo_write_b] <= '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fifo_read_q  <= '0;
+      fifo_write_q <= '0;
+      fifo_count_q <= '0;
+    end else begin
+      fifo_write_q <= fifo_write_q + FIFO_PTR_W'(take);
+      fifo_read_q  <= fifo_read_q + FIFO_PTR_W'(fifo_pop);
+      fifo_count_q <= fifo_count_q + FIFO_COUNT_W'(take) - FIFO_COUNT_W'(fifo_pop);
+    end
+  end
+
+  assign head_valid = fifo_count_q != '0;
+  assign head_bank = fifo_bank_q[fifo_read_q];
+  assign head_cell = fifo_cell_q[fifo_read_q];
+  assign head_data = fifo_data_q[fifo_read_q];
+  assign head_link_valid = fifo_link_valid_q[fifo_read_q];
+  assign head_link_cell = fifo_link_cell_q[fifo_read_q];
+
+  assign next_valid = fifo_count_q > FIFO_COUNT_W'(1) && !next_written_q &&
+      fifo_bank_q[fifo_next] != head_bank;
+  assign next_bank_out = fifo_bank_q[fifo_next];
+  assign next_cell = fifo_cell_q[fifo_next];
+  assign next_data = fifo_data_q[fifo_next];
+  assign next_link_valid = fifo_link_valid_q[fifo_next];
+  assign next_link_cell = fifo_link_cell_q[fifo_next];
+
+  // pending list: one write a cycle, a second cell waits a cycle in the late slot
+  logic [PEND_ENTRY_W-1:0] entry_a;
+  logic [PEND_ENTRY_W-1:0] entry_b;
+  logic pend_write;
+  logic [PEND_ENTRY_W-1:0] pend_write_entry;
+  logic late_valid_next;
+  logic [PEND_ENTRY_W-1:0] late_entry_next;
+
+  assign entry_a = {bank_a, cell_a};
+  assign entry_b = {bank_b, cell_b};
+
+  always_comb begin
+    pend_write = 1'b0;
+    pend_write_entry = entry_a;
+    late_valid_next = 1'b0;
+    late_entry_next = late_entry_q;
+    if (late_valid_q) begin
+      pend_write = 1'b1;
+      pend_write_entry = late_entry_q;
+      if (take != 2'd0) begin
+        late_valid_next = 1'b1;
+        late_entry_next = entry_a;
+      end
+    end else if (take != 2'd0) begin
+      pend_write = 1'b1;
+      pend_write_entry = entry_a;
+      if (take == 2'd2) begin
+        late_valid_next = 1'b1;
+        late_entry_next = entry_b;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      late_valid_q <= 1'b0;
+    end else begin
+      late_valid_q <= late_valid_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    late_entry_q <= late_entry_next;
+  end
+
+  // frame records and verdicts, in request order
+  logic record_push;
+  logic [RECORD_W-1:0] record_head;
+  logic record_empty;
+  logic record_full;
+  logic [$clog2(FRAME_DEPTH+1)-1:0] record_count;
+  logic verdict_head;
+  logic verdict_empty;
+  logic verdict_full;
+  logic [$clog2(FRAME_DEPTH+1)-1:0] verdict_count;
+  logic frame_done;
+
+  assign record_push = beat_valid && beat_eop && beat_err != RX_RUNT;
+
+  nt_fifo #(
+      .WIDTH(RECORD_W),
+      .DEPTH(FRAME_DEPTH)
+  ) u_records (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (record_push),
+      .push_data({nobuf_next, cells_next}),
+      .pop      (frame_done),
+      .pop_data (record_head),
+      .empty    (record_empty),
+      .full     (record_full),
+      .count    (record_count)
+  );
+
+  nt_fifo #(
+      .WIDTH(1),
+      .DEPTH(FRAME_DEPTH)
+  ) u_verdicts (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (verdict_valid),
+      .push_data(verdict_enqueue),
+      .pop      (frame_done),
+      .pop_data (verdict_head),
+      .empty    (verdict_empty),
+      .full     (verdict_full),
+      .count    (verdict_count)
+  );
+
+  // release or return the oldest decided frame
+  logic returning_q;
+  logic [FRAME_CELLS_W-1:0] issue_left_q;
+  logic [FRAME_CELLS_W-1:0] return_left_q;
+  logic read_inflight_q;
+  logic decided;
+  logic [FRAME_CELLS_W-1:0] head_cells;
+  logic release_now;
+  logic start_return;
+  logic read_issue;
+  logic [PEND_ENTRY_W-1:0] pend_read_entry;
+  logic [PEND_ENTRY_W-1:0] return_entry;
+  logic return_empty;
+  logic return_full;
+  logic [1:0] return_count;
+  logic return_last;
+
+  assign head_cells = record_head[FRAME_CELLS_W-1:0];
+  assign decided = !record_empty && !verdict_empty && !returning_q;
+  assign release_now = decided && (verdict_head || head_cells == '0);
+  assign start_return = decided && !verdict_head && head_cells != '0;
+  assign read_issue = returning_q && issue_left_q != '0 &&
+      (32'(return_count) + 32'(read_inflight_q)) < 2;
+  assign return_last = ret_grant && return_left_q == FRAME_CELLS_W'(1);
+  assign frame_done = release_now || return_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      returning_q <= 1'b0;
+      issue_left_q <= '0;
+      return_left_q <= '0;
+      read_inflight_q <= 1'b0;
+      pend_write_q <= '0;
+      pend_head_q <= '0;
+      pend_read_q <= '0;
+    end else begin
+      read_inflight_q <= read_issue;
+      pend_write_q <= pend_write_q + (PEND_PTR_W + 1)'(pend_write);
+      if (start_return) begin
+        returning_q   <= 1'b1;
+        issue_left_q  <= head_cells;
+        return_left_q <= head_cells;
+      end else begin
+        if (read_issue) begin
+          issue_left_q <= issue_left_q - 1'b1;
+        end
+        if (ret_grant) begin
+          return_left_q <= return_left_q - 1'b1;
+        end
+        if (return_last) begin
+          returning_q <= 1'b0;
+        end
+      end
+      if (release_now) begin
+        pend_head_q <= pend_head_q + (PEND_PTR_W + 1)'(head_cells);
+        pend_read_q <= pend_read_q + (PEND_PTR_W + 1)'(head_cells);
+      end else begin
+        if (ret_grant) begin
+          pend_head_q <= pend_head_q + 1'b1;
+        end
+        if (read_issue) begin
+          pend_read_q <= pend_read_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  nt_ram_1r1w #(
+      .DEPTH(PENDING_DEPTH),
+      .WIDTH(PEND_ENTRY_W)
+  ) u_pending (
+      .clk         (clk),
+      .write_enable(pend_write),
+      .write_addr  (pend_write_q[PEND_PTR_W-1:0]),
+      .write_data  (pend_write_entry),
+      .read_enable (read_issue),
+      .read_addr   (pend_read_q[PEND_PTR_W-1:0]),
+      .read_data   (pend_read_entry)
+  );
+
+  nt_fifo #(
+      .WIDTH(PEND_ENTRY_W),
+      .DEPTH(2)
+  ) u_return (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (read_inflight_q),
+      .push_data(pend_read_entry),
+      .pop      (ret_grant),
+      .pop_data (return_entry),
+      .empty    (return_empty),
+      .full     (return_full),
+      .count    (return_count)
+  );
+
+  assign ret_valid = !return_empty;
+  assign ret_bank  = return_entry[PEND_ENTRY_W-1-:BANK_W];
+  assign ret_cell  = return_entry[CELL_W-1:0];
+
+endmodule

@@ -1,0 +1,90 @@
+module nt_buf_admit_check
+  import nt_pkg::*;
+#(
+    parameter int NUM_PORTS = 8,
+    localparam int SUM_W = CELL_COUNT_W + 1
+) (
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic                                   req_valid,
+    input port_mask_t                             req_dest,
+    input logic                                   rsp_valid,
+    input port_mask_t                             rsp_admit,
+    input logic                                   s1_valid,
+    input port_mask_t                             s1_admit,
+    input logic       [        FRAME_CELLS_W-1:0] s1_cells,
+    input logic       [         CELL_COUNT_W-1:0] pool_count,
+    input logic       [$clog2(NUM_PORTS/2+1)-1:0] freed_q,
+    input logic       [         CELL_COUNT_W-1:0] queue_count [MAX_DEST][NUM_CLASSES],
+    input logic       [         CELL_COUNT_W-1:0] port_count  [MAX_DEST],
+    input logic       [         CELL_COUNT_W-1:0] queue_credit[MAX_DEST][NUM_CLASSES],
+    input logic       [         CELL_COUNT_W-1:0] port_credit [MAX_DEST]
+);
+
+  // answers two cycles after each request, within the destinations asked
+  answer_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> ##2 rsp_valid);
+
+  answer_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> $past(req_valid, 2));
+
+  answer_subset :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> (rsp_admit & ~$past(
+      req_dest, 2
+  )) == '0);
+
+  // no count falls below zero or rises past the buffer; the terms are summed in registers
+  // so that each check sees the values of the cycle that updates the count
+  logic [SUM_W-1:0] pool_charge;
+  logic pool_under_q;
+  logic pool_over_q;
+  logic [MAX_DEST-1:0] port_under_q;
+  logic [MAX_DEST-1:0] port_over_q;
+  logic [MAX_DEST-1:0][NUM_CLASSES-1:0] queue_under_q;
+  logic [MAX_DEST-1:0][NUM_CLASSES-1:0] queue_over_q;
+
+  assign pool_charge = (s1_valid && s1_admit != '0) ? SUM_W'(s1_cells) : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pool_under_q  <= 1'b0;
+      pool_over_q   <= 1'b0;
+      port_under_q  <= '0;
+      port_over_q   <= '0;
+      queue_under_q <= '0;
+      queue_over_q  <= '0;
+    end else begin
+      pool_under_q <= SUM_W'(freed_q) > SUM_W'(pool_count) + pool_charge;
+      pool_over_q  <= 32'(pool_count) > TOTAL_CELLS;
+      for (int q = 0; q < MAX_DEST; q++) begin
+        logic [SUM_W-1:0] charge;
+        charge = (s1_valid && s1_admit[q]) ? SUM_W'(s1_cells) : '0;
+        port_under_q[q] <= SUM_W'(port_credit[q]) > SUM_W'(port_count[q]) + charge;
+        port_over_q[q]  <= 32'(port_count[q]) > TOTAL_CELLS;
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          queue_under_q[q][c] <= SUM_W'(queue_credit[q][c]) > SUM_W'(queue_count[q][c]) + charge;
+          queue_over_q[q][c]  <= queue_count[q][c] > port_count[q];
+        end
+      end
+    end
+  end
+
+  pool_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !pool_under_q);
+
+  pool_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) !pool_over_q);
+
+  port_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) port_under_q == '0);
+
+  port_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) port_over_q == '0);
+
+  queue_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_under_q == '0);
+
+  queue_within_port :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_over_q == '0);
+
+endmodule

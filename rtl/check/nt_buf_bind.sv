@@ -1,0 +1,112 @@
+module nt_buf_bind;
+
+  bind nt_buffer nt_buf_check #(
+      .NUM_PORTS(NUM_PORTS)
+  ) buf_check (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .eop_valid      (rx.valid[NUM_CHANNELS-1:0] & rx.eop[NUM_CHANNELS-1:0]),
+      .done_valid     (wr_done.valid),
+      .read_valid     (bank_rd.req_valid),
+      .read_cell      (bank_rd.req_cell),
+      .rsp_valid      (bank_rd.rsp_valid),
+      .credit_valid   (credit.valid),
+      .credit_port    (credit.port),
+      .verdict_valid  (verdict.valid),
+      .verdict_channel(verdict.result.channel),
+      .write_grant    (bank_write_grant),
+      .head_valid     (head_valid),
+      .head_bank      (head_bank),
+      .next_valid     (next_valid),
+      .next_bank      (next_bank)
+  );
+
+  bind nt_buf_write nt_buf_write_check #(
+      .CELL_FIFO_DEPTH(CELL_FIFO_DEPTH),
+      .PENDING_DEPTH  (PENDING_DEPTH),
+      .FRAME_DEPTH    (FRAME_DEPTH)
+  ) write_check (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .beat_valid   (beat_valid),
+      .beat_sop     (beat_sop),
+      .beat_eop     (beat_eop),
+      .beat_err     (beat_err),
+      .in_frame     (in_frame_q),
+      .want         (want),
+      .take         (take),
+      .nobuf        (nobuf),
+      .spares_ok    (spares_ok),
+      .pend_ok      (pend_ok),
+      .fifo_ok      (fifo_ok),
+      .cells_next   (cells_next),
+      .fifo_write   (fifo_write_q),
+      .fifo_read    (fifo_read_q),
+      .fifo_count   (fifo_count_q),
+      .head_valid   (head_valid),
+      .head_grant   (head_grant),
+      .next_valid   (next_valid),
+      .next_grant   (next_grant),
+      .pend_used    (pend_used),
+      .late_valid   (late_valid_q),
+      .record_push  (record_push),
+      .record_full  (record_full),
+      .verdict_valid(verdict_valid),
+      .verdict_full (verdict_full),
+      .record_count (record_count),
+      .verdict_count(verdict_count),
+      .decided      (decided),
+      .verdict_head (verdict_head),
+      .record_head  (record_head),
+      .ret_valid    (ret_valid),
+      .ret_grant    (ret_grant),
+      .return_full  (return_full),
+      .read_inflight(read_inflight_q)
+  );
+
+  bind nt_buf_free nt_buf_free_check #(
+      .NUM_BANKS     (NUM_BANKS),
+      .NUM_CHANNELS  (NUM_CHANNELS),
+      .PREFETCH_DEPTH(PREFETCH_DEPTH)
+  ) free_check (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .free_valid   (free_valid),
+      .free_cell    (free_cell),
+      .ret_req      (ret_req),
+      .ret_grant    (ret_grant),
+      .push         (push),
+      .push_cell    (push_cell),
+      .pop          (pop),
+      .pop_cell     (pop_cell),
+      .refill_req   (refill_req),
+      .refill_valid (refill_valid),
+      .free_count   (free_count),
+      .never_next   (never_next_q),
+      .ram_count    (ram_count_q),
+      .read_inflight(read_inflight_q),
+      .ready_full   (ready_full),
+      .ready_count  (ready_count)
+  );
+
+  bind nt_buf_admit nt_buf_admit_check #(
+      .NUM_PORTS(NUM_PORTS)
+  ) admit_check (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .req_valid   (req_valid),
+      .req_dest    (req_dest),
+      .rsp_valid   (rsp_valid),
+      .rsp_admit   (rsp_admit),
+      .s1_valid    (s1_valid),
+      .s1_admit    (s1_admit),
+      .s1_cells    (s1_cells),
+      .pool_count  (pool_count),
+      .freed_q     (freed_q),
+      .queue_count (queue_count),
+      .port_count  (port_count),
+      .queue_credit(queue_credit),
+      .port_credit (port_credit)
+  );
+
+endmodule
