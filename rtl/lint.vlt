@@ -8,12 +8,18 @@ lint_off -rule WIDTHCONCAT -file "*" -match "Replication of more that --replicat
 // every unit imports the packages whole, so each instance leaves most constants unread
 lint_off -rule UNUSEDPARAM -file "*/pkg/nt_*pkg.sv"
 
-// units still stubbed
-// a stub drives its outputs constant and reads no input; delete the unit's line when it lands
-
-// interface fields that no stub reads yet; delete once every unit has landed
-lint_off -rule UNUSEDSIGNAL -file "*/if/nt_*_if.sv"
-
 // buffer admission
 // the unit takes the whole configuration record and reads only the buffer thresholds
 lint_off -rule UNUSEDSIGNAL -file "*/buf/nt_buf_admit.sv" -match "*'cfg'*"
+
+// host port
+// the port takes its whole configuration record and reads only the frame limit
+lint_off -rule UNUSEDSIGNAL -file "*/host/nt_host_port.sv" -match "*'cfg'*"
+
+// verdict record
+// the buffer reads only the channel and the enqueue flag; the copy count and reason serve the checkers
+lint_off -rule UNUSEDSIGNAL -file "*/if/nt_verdict_if.sv" -match "*'result'*"
+
+// four-port build
+// records sized for nine destinations leave the fields of ports 4 to 7 unread
+lint_off -rule UNUSEDSIGNAL -file "*/if/nt_enq_if.sv" -match "*'tclass'*"
