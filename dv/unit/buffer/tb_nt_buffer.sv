@@ -14,6 +14,7 @@ module tb_nt_buffer
   localparam int VERDICT_MIN = 16;
   localparam int VERDICT_MAX = 40;
   localparam int VERDICT_LIMIT = 50;
+  localparam int HOLD_VERDICT_CYCLES = 1500;
   localparam int CLASSIFY_LATENCY = ADMIT_LATENCY;
   localparam int SPARE_DEPTH = 2;
 
@@ -22,7 +23,8 @@ module tb_nt_buffer
     SCEN_ALIGN,
     SCEN_IMBALANCE,
     SCEN_FLOOD,
-    SCEN_LINE
+    SCEN_LINE,
+    SCEN_HOLD
   } scenario_e;
 
   typedef struct {
@@ -239,6 +241,11 @@ module tb_nt_buffer
           dest[((frames_sent+c)%2==0)?3 : 1] = 1'b1;
         end
       end
+      SCEN_HOLD: begin
+        length = 1500;
+        dest[(c/2+1)%NUM_PORTS] = 1'b1;
+        gap = line_gap(length);
+      end
       SCEN_FLOOD: begin
         length = ($urandom_range(0, 3) == 0) ? rand_range(600, MAX_STORED) : rand_range(60, 300);
         dest   = '0;
@@ -285,6 +292,7 @@ module tb_nt_buffer
       SCEN_LINE: return c % 2 == 0;
       SCEN_IMBALANCE: return c % 2 == 0 && (c < 2 * (NUM_PORTS - 2) || c == 2 * (NUM_PORTS - 1));
       SCEN_FLOOD: return c % 2 == 0;
+      SCEN_HOLD: return c == 0;
       default: return 1'b1;
     endcase
   endfunction
@@ -397,6 +405,10 @@ module tb_nt_buffer
         due = cycle - 2 + rand_range(VERDICT_MIN, VERDICT_MAX);
         if (scenario == SCEN_ALIGN || scenario == SCEN_LINE) begin
           due = cycle - 2 + VERDICT_MIN + 2;
+        end
+        // verdicts held far longer than the pipeline ever takes fill the pending list
+        if (scenario == SCEN_HOLD) begin
+          due = cycle - 2 + HOLD_VERDICT_CYCLES;
         end
         if (due <= last_due[c]) begin
           due = last_due[c] + 1;
@@ -980,6 +992,7 @@ module tb_nt_buffer
       "line": scenario = SCEN_LINE;
       "imbalance": scenario = SCEN_IMBALANCE;
       "flood": scenario = SCEN_FLOOD;
+      "hold": scenario = SCEN_HOLD;
       default: scenario = SCEN_RANDOM;
     endcase
     run_cycles = cycles;
@@ -1062,6 +1075,9 @@ module tb_nt_buffer
       end
     end
     final_checks();
+    if (scenario == SCEN_HOLD && frames_nobuf == 0) begin
+      fail("the pending list never filled while verdicts were held");
+    end
     $display("scenario %s, %0d ports: %0d frames, %0d no buffer, %0d enqueued, %0d dropped,", name,
              NUM_PORTS, frames_sent, frames_nobuf, frames_enqueued, frames_dropped);
     $display("  %0d frames with refused copies, %0d copies read, largest bank imbalance %0d cells",
@@ -1089,6 +1105,7 @@ module tb_nt_buffer
     run_scenario("line", RUN_CYCLES);
     run_scenario("imbalance", 3 * RUN_CYCLES);
     run_scenario("flood", 2 * RUN_CYCLES);
+    run_scenario("hold", RUN_CYCLES);
     if (failed_scenarios != 0) begin
       $fatal(1, "FAIL: %0d scenarios", failed_scenarios);
     end
