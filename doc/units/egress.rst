@@ -46,7 +46,7 @@ Scheduling
 
 The scheduler of a network port serves two readers. The express reader takes the highest non-empty class whose bit in ``PREEMPT_CLASSES`` is clear and the preemptable reader the highest whose bit is set. The host has only the express reader, which serves all eight classes. Class 7 is served first. A queue has one descriptor read port, so at most one reader of a destination is served a cycle, the express reader first.
 
-A reader asks for its next frame once it has read the frame it is sending whole, or at that frame's sop if the reads finish earlier, and at once when it holds no frame. The frame is therefore chosen while the frame before it still streams, and back-to-back frames leave with no gap of the block's own. A frame enqueued after that point waits for the frame taken, so a higher class that arrives during the last cells of a frame can be passed by one frame of a lower class. A higher class that is waiting when the reader's previous sop is offered is never passed.
+A reader asks for its next frame once the frame it is sending has been read whole and has at most four cells left to send, which for a frame of four cells or fewer is its sop, and at once when it holds no frame. A frame counts as read whole once its last read is granted and no response is due after the cycle in which the next descriptor would land. The four-cell point is where a ring of five cells would have read the frame whole, so reading further ahead does not move the choice earlier. The frame is therefore chosen while the frame before it still streams, and back-to-back frames leave with no gap of the block's own. A frame enqueued after that point waits for the frame taken, so a higher class that arrives during the last cells of a frame can be passed by one frame of a lower class. A higher class that is waiting when the reader's previous sop is offered is never passed.
 
 With ``TX_ENABLE`` clear the scheduler starts nothing, frames already handed over are sent, and the queues fill until admission refuses. While ``link_fault[q]`` is high, every frame popped for port q is marked for discard. The reader walks its cells with ordinary bank reads and drops the data, frees its cells, sends its credit and puts no beat on the stream. Each discard pulses ``DROP_LINK`` of port q through ``cnt_ev`` in the cycle its descriptor reaches the reader, at most one a port a cycle. The discard walk also needs ``TX_ENABLE``.
 
@@ -55,9 +55,9 @@ Readers
 
 Cell k of a frame lies in bank ``(first_bank + k) mod NUM_BANKS``. The descriptor holds the first cell of every bank, and the link returned with each read names the same bank's next cell of the frame. A reader keeps, for every bank, the cell number and address of its next cell there. When a frame is handed over, the first cell of every bank is requested at once. A bank is asked again once its previous read has returned, so each reader has at most one read in flight a bank and up to ``NUM_BANKS`` in all. The frame length gives the cell count and the last cell.
 
-A reader holds its cells in a ring of five 32-byte slots: the cell being sent and up to four prefetched cells. A cell may be requested once it fits in the ring, counted from the cell being sent, whatever frame it belongs to, so the next frame's cells are fetched into the slots that the current frame frees. A slot is freed when the editor has taken the last word it needs from it. A read that serves a reader writes the response into the slot picked at grant time. Byte k of a cell is bits ``8k + 7`` to ``8k`` of the read data, so stream word w of a cell is bits ``64w + 63`` to ``64w``.
+A reader holds its cells in a ring of eight 32-byte slots: the cell being sent and up to seven prefetched cells. A cell may be requested once it fits in the ring, counted from the cell being sent, whatever frame it belongs to, so the next frame's cells are fetched into the slots that the current frame frees. A slot is freed when the editor has taken the last word it needs from it. A read that serves a reader writes the response into the slot picked at grant time. Byte k of a cell is bits ``8k + 7`` to ``8k`` of the read data, so stream word w of a cell is bits ``64w + 63`` to ``64w``.
 
-The start threshold is the number of the frame's cells the reader holds before it raises sop. It is every first cell, or the whole frame if that is shorter:
+The start threshold is the set of the frame's first cells, one a bank or the whole frame if that is shorter, that must be in the ring or granted before the reader raises sop. Only the first cell must be in the ring, because a granted read lands 4 cycles after its grant, before the editor needs the cell. The cell after a granted first cell in its bank is requested at most 3 cycles after sop, with at least 17 words ahead in the eight-port build and 9 in the four-port build. That is more than the 8 words of a cell whose bank's previous cell was served at its last cycle, a case the bound below already covers.
 
 .. list-table::
    :header-rows: 1
@@ -65,19 +65,21 @@ The start threshold is the number of the frame's cells the reader holds before i
    * - Build
      - Banks
      - Start threshold
-     - Words held at sop
+     - In the ring at sop
    * - eight ports
      - 4
-     - 4 cells
-     - 16
+     - 4 cells granted
+     - the first cell
    * - four ports
      - 2
-     - 2 cells
-     - 8
+     - 2 cells granted
+     - the first cell
 
-A larger threshold would break the sop latency bound, because any further cell needs a link that returns with a first cell. A frame that follows another fetches its first cells into the slots that the earlier frame frees, and the ring of five holds the earlier frame's last cell and the next frame's four.
+A larger threshold would break the sop latency bound, because any further cell needs a link that returns with a first cell.
 
-The reader counts the responses of its frame. With the last one it pulses ``credit`` with the destination port, the class and the frame's cell count, and it can take its next frame in the following cycle.
+The MAC decides its earliest start 2 cycles after its last slot, so the sop of a frame that waits must be valid by then. The next frame's descriptor lands 2 cycles after the frame is chosen, its first cells are requested in the next cycle into the slots that the head frame leaves free, and its sop needs only the first of them in the ring. With a ring of five and every first cell in the ring, the next frame's fourth cell could be requested only once the head frame's last cell was being sent, and a short last cell left the next sop up to 4 cycles late.
+
+The reader counts the responses of its frame. With the last one it pulses ``credit`` with the destination port, the class and the frame's cell count. The next frame's descriptor may land in that same cycle.
 
 Bank read arbitration
 =====================
@@ -89,10 +91,10 @@ Each bank has one arbiter with one read a cycle. A reader's request for a bank c
 
    * - Request
      - Key order
-   * - a cell of the frame being sent, its MAC taking beats
+   * - a cell of the frame being sent at most four cells past the cell being sent, its MAC taking beats
      - first, fewest words ahead of the cell first, express before preemptable at equal words
-   * - any other cell (a frame not yet started, the next frame, a frame its MAC holds)
-     - next, express before preemptable
+   * - any other cell (deeper in the ring, the next frame, a frame not yet started, a frame its MAC holds)
+     - next, in the same order, the next frame's words counted from the cell being sent
    * - a cell of a frame being discarded
      - last
 
@@ -210,6 +212,8 @@ Verification
 
 The testbench (``dv/unit/egress``) drives ``nt_egress`` with a behavioural buffer that keeps every frame in per-bank chains and answers each read exactly two cycles later, and with behavioural MACs. The two MACs of a port share the line with express first, every MAC takes a beat in each cycle of a frame and fails the test on an underrun, and the line idles two or more cycles after every eop. The reference in the testbench predicts every frame byte for byte with its edit and meta, the order in each class queue, strict priority, the credits of every port and class and the ``DROP_LINK`` count. The buffer model checks that every read names a cell in use and that every cell is freed exactly once, and it overwrites a freed cell at once and hands it to the next frame first, so a cell freed early corrupts a later read.
 
+For every frame that was queued for a reader before that reader's previous sop was offered, the testbench measures the cycles from the previous eop to the next sop beat. The sop must be valid at most 2 cycles after the MAC's last slot, which is the eop beat or, for a frame under 60 bytes, the last pad slot, because that is where the MAC decides its earliest start. Frames held by their MAC inside the frame and frames around a link fault are left out.
+
 .. list-table::
    :header-rows: 1
 
@@ -229,10 +233,12 @@ The testbench (``dv/unit/egress``) drives ``nt_egress`` with a behavioural buffe
      - long and short frames on every express and preemptable reader and the host at once
    * - link fault
      - two ports in fault for a whole run, then a fault raised and cleared under traffic
+   * - line rate
+     - every destination queues 279 frames, every length from 60 to 260 bytes and longer ones in steps of 23, with ``TX_ENABLE`` clear, then all lines start in the same cycle; again with 60-byte frames alternating with random lengths
    * - reset
      - reset in mid-traffic, the clear runs again, then traffic passes
 
-Results of ``make test-egress`` and ``make test-egress_4p`` at seed 1 (seeds 2 to 7 give the same figures):
+Results of ``make test-egress`` and ``make test-egress_4p`` at seed 1:
 
 .. list-table::
    :header-rows: 1
@@ -255,8 +261,12 @@ Results of ``make test-egress`` and ``make test-egress_4p`` at seed 1 (seeds 2 t
      - 0
    * - worst wait of an urgent bank read request
      - within the slack of the table above
-     - 8
-     - 4
+     - 1
+     - 3
+   * - eop to sop of a queued frame, from the MAC's last slot
+     - at most 2 cycles
+     - 2 (18,423 frames)
+     - 2 (13,885 frames)
 
 The bound checkers (``rtl/check/nt_egress_*``) hold the concurrent assertions: per-class enqueue order at every pop, no descriptor handed out or freed twice, an enqueue always finds a descriptor, one cell a bank a cycle with every served reader naming it, the most urgent request first, at most one read in flight per reader and bank, read counts never past ``copies`` and no read before the clear ends, and the stream rules (a beat held until taken, sop only outside a frame, ``keep`` full before eop and contiguous on it, no ``err``).
 
@@ -269,6 +279,8 @@ A reader commits to its next frame while the current frame still streams, so a h
 
 A discard during a link fault also needs ``TX_ENABLE``. With both a fault and ``TX_ENABLE`` clear, frames stay queued and are neither sent nor counted.
 
-The longest path of the block runs from a reader's ring state through the urgency key, the bank arbitration tree and the cell compare back into the reader's grant registers. Registering the urgency key would shorten it, at the cost of one cycle of urgency at sop, which the four-port third-cell case cannot spare.
+The longest path of the block runs from a reader's ring state through the urgency key, the bank arbitration tree and the cell compare back into the reader's grant registers. Registering the urgency key would shorten it. Tried at seed 1, it kept every scenario of both builds free of underruns, but 7 of 18,121 queued frames in the eight-port build offered their sop 3 cycles after the MAC's last slot, so the key is not registered.
+
+The eop-to-sop bound holds in the scenarios above, but it rests on the next frame's first cell, a request without a deadline, being granted within a few cycles of the descriptor landing. It is not derived from the bank wait bound.
 
 The testbench runs in Verilator only. The second simulator and line and branch coverage have not been run on it.

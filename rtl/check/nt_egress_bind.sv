@@ -74,6 +74,7 @@ module nt_egress_bind;
       .rsp_hit    (rsp_hit),
       .load       (load),
       .read_active(read_active),
+      .reads_left (reads_left),
       .frame_count(frame_count),
       .frame_done (frame_done)
   );

@@ -10,6 +10,7 @@ module nt_egress_reader_check
     input logic [NUM_BANKS-1:0] rsp_hit,
     input logic                 load,
     input logic                 read_active,
+    input logic                 reads_left,
     input logic [          1:0] frame_count,
     input logic                 frame_done
 );
@@ -24,8 +25,10 @@ module nt_egress_reader_check
     else $error("response on bank %0d with no read in flight", b);
   end
 
+  // the earlier frame's last responses may land in the load cycle, never later
   load_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) load |-> !read_active)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load |-> !(read_active && reads_left) && (in_flight & ~rsp_hit) == '0)
   else $error("frame handed to a busy reader");
 
   frame_list_bounded :

@@ -5,8 +5,9 @@ module nt_egress_reader
     parameter int START_CELLS = 3,
     parameter bit PREEMPTABLE = 1'b0,
     parameter int KEY_W = 7,
-    localparam int SLOTS = 5,
     localparam int SLOT_W = 3,
+    localparam int SLOTS = 2 ** SLOT_W,
+    localparam int URGENT_CELLS = 5,
     localparam int SEQ_W = 8,
     localparam int WORD_INDEX_W = 9,
     localparam int NB_W = (NUM_BANKS <= 2) ? 1 : $clog2(NUM_BANKS)
@@ -81,7 +82,7 @@ module nt_egress_reader
   logic         [       SLOT_W-1:0] in_flight_slot  [NUM_BANKS];
   logic         [    NUM_BANKS-1:0] in_flight_link;
 
-  // cell ring: the cell being sent and four more
+  // cell ring: the cell being sent and seven more
   logic         [        SLOTS-1:0] slot_valid;
   logic         [    CELL_BITS-1:0] slot_data       [    SLOTS];
   logic         [        SEQ_W-1:0] oldest;
@@ -91,45 +92,47 @@ module nt_egress_reader
   frame_entry_t                     frame_entry     [        2];
   logic         [              1:0] frame_count;
 
-  assign want_discard = !read_active;
-  assign want_frame   = !read_active && (frame_count == 2'd0 || (frame_count == 2'd1 && in_frame));
+  // the next descriptor may land with the last responses; it is chosen no earlier than four
+  // cells before the end of the frame on the wire, so deeper prefetch keeps strict priority
+  logic                             read_free;
+  logic                             reads_left;
+  logic         [    NUM_BANKS-1:0] grant_d;
+  logic                             head_ending;
 
-  // ring slot arithmetic modulo five, stepping at most five at a time
+  assign read_free = !read_active || (!reads_left && grant_d == '0);
+  assign head_ending = frame_entry[0].base + SEQ_W'(frame_entry[0].desc.frame.cells) - oldest
+      <= SEQ_W'(URGENT_CELLS - 1);
+  assign want_discard = read_free;
+  assign want_frame = read_free
+      && (frame_count == 2'd0 || (frame_count == 2'd1 && in_frame && head_ending));
+
+  // ring slots wrap modulo a power of two
   function automatic logic [SLOT_W-1:0] slot_add(input logic [SLOT_W-1:0] slot,
                                                  input logic [SLOT_W-1:0] step);
-    logic [SLOT_W:0] sum;
-    sum = {1'b0, slot} + {1'b0, step};
-    return (sum >= (SLOT_W + 1)'(SLOTS)) ? SLOT_W'(sum - (SLOT_W + 1)'(SLOTS)) : SLOT_W'(sum);
-  endfunction
-
-  // a cell count modulo five from the residues of its bit weights (1, 2, 4, 3, 1, 2, 4)
-  function automatic logic [SLOT_W-1:0] cells_mod_slots(input logic [FRAME_CELLS_W-1:0] cells);
-    logic [4:0] sum;
-    sum = 5'(cells[0]) + 5'({cells[1], 1'b0}) + 5'({cells[2], 2'b00}) + 5'({cells[3], cells[3]})
-        + 5'(cells[4]) + 5'({cells[5], 1'b0}) + 5'({cells[6], 2'b00});
-    if (sum >= 5'd15) sum = sum - 5'd15;
-    else if (sum >= 5'd10) sum = sum - 5'd10;
-    else if (sum >= 5'd5) sum = sum - 5'd5;
-    return SLOT_W'(sum);
+    return slot + step;
   endfunction
 
   function automatic logic [SLOT_W-1:0] slot_age(input logic [SLOT_W-1:0] slot,
                                                  input logic [SLOT_W-1:0] first);
-    return (slot >= first) ? slot - first : slot + SLOT_W'(SLOTS) - first;
+    return slot - first;
   endfunction
 
   // requests
   logic [NUM_BANKS-1:0] rsp_taken;
   logic [          1:0] words_in_cell;
 
-  // only cells of the frame on the wire carry a deadline, from the cycle its sop is loaded;
-  // the next frame's cells and a frame its MAC holds wait like a frame not started
+  // only the first five ring cells of the frame on the wire carry a deadline, from the cycle its
+  // sop is loaded; all other requests follow them in the same order of words ahead
   logic                 sending;
 
   assign sending = (in_frame ? !held : start_ok && out_free) && read_base == frame_entry[0].base;
   assign rsp_taken = rsp_hit & in_flight;
   assign words_in_cell = in_frame ? word_index[1:0] : 2'd0;
   assign req_copies = read_copies;
+
+  logic [NUM_BANKS-1:0] cells_left;
+
+  assign reads_left = cells_left != '0;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_request
     logic [SEQ_W-1:0] seq;
@@ -140,12 +143,12 @@ module nt_egress_reader
     assign distance = seq - oldest;
     assign words_ahead = {distance[2:0], 2'b00} - {3'b000, words_in_cell};
 
-    assign req_valid[b] = read_active && !in_flight[b]
-        && next_cell[b] < {1'b0, read_cells} && (read_discard || distance < SEQ_W'(SLOTS));
+    assign cells_left[b] = next_cell[b] < {1'b0, read_cells};
+    assign req_valid[b] = read_active && !in_flight[b] && cells_left[b]
+        && (read_discard || distance < SEQ_W'(SLOTS));
     assign req_cell[b] = next_addr[b];
     assign req_key[b] = read_discard ? DISCARD_KEY
-        : sending ? {1'b0, words_ahead, PREEMPTABLE}
-        : {1'b1, PREEMPTABLE, 5'b00000};
+        : {!(sending && distance < SEQ_W'(URGENT_CELLS)), words_ahead, PREEMPTABLE};
   end
 
   // cell number of a frame's first cell in bank b
@@ -176,8 +179,10 @@ module nt_egress_reader
       alloc_seq <= '0;
       alloc_slot <= '0;
       in_flight <= '0;
+      grant_d <= '0;
       credit_valid <= 1'b0;
     end else begin
+      grant_d <= grant;
       credit_valid <= read_finish;
       if (load) begin
         read_active  <= 1'b1;
@@ -185,7 +190,7 @@ module nt_egress_reader
         // the next frame's cells follow this one's in the ring
         if (!load_discard) begin
           alloc_seq  <= alloc_seq + SEQ_W'(load_desc.frame.cells);
-          alloc_slot <= slot_add(alloc_slot, cells_mod_slots(load_desc.frame.cells));
+          alloc_slot <= slot_add(alloc_slot, load_desc.frame.cells[SLOT_W-1:0]);
         end
       end else if (read_finish) begin
         read_active <= 1'b0;
@@ -323,24 +328,31 @@ module nt_egress_reader
     end
   end
 
-  // start threshold
+  // start threshold: the first cell in the ring, the others granted, since a granted read lands
+  // 4 cycles after its grant, before the editor needs the cell
   logic [SLOTS-1:0] start_needed;
+  logic [SLOTS-1:0] start_first;
+  logic [SLOTS-1:0] slot_in_flight;
 
   always_comb begin
     start_needed = '0;
+    start_first = '0;
+    start_first[oldest_slot] = 1'b1;
     for (int k = 0; k < START_CELLS; k++) begin
       if (FRAME_CELLS_W'(k) < frame_entry[0].desc.frame.cells) begin
-        for (int s = 0; s < SLOTS; s++) begin
-          if (slot_add(oldest_slot, SLOT_W'(k)) == SLOT_W'(s)) begin
-            start_needed[s] = 1'b1;
-          end
-        end
+        start_needed[slot_add(oldest_slot, SLOT_W'(k))] = 1'b1;
+      end
+    end
+    slot_in_flight = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (in_flight[b] && !read_discard) begin
+        slot_in_flight[in_flight_slot[b]] = 1'b1;
       end
     end
   end
 
   assign start_ok = frame_valid && !in_frame && oldest == head_base
-      && (start_needed & ~slot_valid) == '0;
+      && (start_needed & ~slot_valid & (start_first | ~slot_in_flight)) == '0;
 
   // word reads for the editor, whose cells sit at most two past the oldest
   logic [WORD_INDEX_W-1:0] word_index_next;

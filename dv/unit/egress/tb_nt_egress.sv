@@ -13,6 +13,10 @@ module tb_nt_egress;
   localparam int WATCHDOG_CYCLES = 3_000_000;
   localparam int DRAIN_LIMIT = 200_000;
   localparam int MIN_GAP = 2;
+  // the MAC decides its earliest start 2 cycles after its last slot, which follows the eop beat
+  // at once or after the padding of a frame under 60 bytes
+  localparam int EOP_TO_SOP_LIMIT = 2;
+  localparam int MIN_FRAME_BYTES = 60;
 
   // one frame and its copies
   class frame_c;
@@ -348,12 +352,23 @@ module tb_nt_egress;
   end
 
   // collection and checks
-  byte unsigned                       expect_bytes[NUM_CHANNELS] [$];
-  int unsigned                        byte_pos    [NUM_CHANNELS];
-  int unsigned                        current_id  [NUM_CHANNELS];
-  longint unsigned                    last_sop    [NUM_CHANNELS];
-  longint unsigned                    sop_offered [NUM_CHANNELS];
+  byte unsigned                       expect_bytes [NUM_CHANNELS] [$];
+  int unsigned                        byte_pos     [NUM_CHANNELS];
+  int unsigned                        current_id   [NUM_CHANNELS];
+  longint unsigned                    last_sop     [NUM_CHANNELS];
+  longint unsigned                    sop_offered  [NUM_CHANNELS];
   logic            [NUM_CHANNELS-1:0] sop_waiting;
+
+  // eop to next sop on a stream whose queue holds a frame
+  bit              [NUM_CHANNELS-1:0] next_waiting;
+  bit              [NUM_CHANNELS-1:0] frame_held;
+  bit              [NUM_CHANNELS-1:0] gap_armed;
+  longint unsigned                    gap_eop      [NUM_CHANNELS];
+  int unsigned                        gap_limit    [NUM_CHANNELS];
+  int unsigned                        gap_count;
+  int unsigned                        gap_late;
+  int unsigned                        worst_gap;
+  bit                                 check_gap;
 
   // the reader may take its next frame once a sop is offered, before the MAC takes it
   always @(posedge clk) begin
@@ -497,6 +512,8 @@ module tb_nt_egress;
           if (tx.sop[r]) begin
             if (mac_in_frame[r]) fail($sformatf("channel %0d: sop inside a frame", r));
             take_sop(r);
+            next_waiting[r] = frame_waiting(r, last_sop[r]);
+            frame_held[r]   = 1'b0;
             mac_underrun[r] <= 1'b0;
           end else if (!mac_in_frame[r]) begin
             fail($sformatf("channel %0d: beat outside a frame", r));
@@ -506,12 +523,63 @@ module tb_nt_egress;
           if (tx.eop[r]) begin
             line_gap[channel_dest(r)] <= MIN_GAP + $urandom_range(extra_gap);
             copies_sent++;
+            gap_armed[r] = check_gap && !allow_skips && next_waiting[r] && !frame_held[r];
+            gap_eop[r]   = cycle;
+            gap_limit[r] = EOP_TO_SOP_LIMIT;
+            if (expect_bytes[r].size() < MIN_FRAME_BYTES) begin
+              gap_limit[r] += (MIN_FRAME_BYTES - 1) / WORD_BYTES
+                  - (expect_bytes[r].size() - 1) / WORD_BYTES;
+            end
           end
+        end else if (mac_in_frame[r] && !tx.ready[r]) begin
+          frame_held[r] = 1'b1;
         end else if (tx.ready[r] && mac_in_frame[r] && !mac_underrun[r]) begin
           underruns++;
           mac_underrun[r] <= 1'b1;
           fail($sformatf(
                "channel %0d: underrun in frame %0d at byte %0d", r, current_id[r], byte_pos[r]));
+        end
+      end
+    end
+  end
+
+  // A frame queued for channel r before the previous sop was offered must offer its sop
+  // within EOP_TO_SOP_LIMIT cycles of the previous eop, or the MAC misses its earliest start.
+  function automatic bit frame_waiting(int r, longint unsigned since);
+    int q = channel_dest(r);
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (class_on_channel(
+              r, c
+          ) && model_queue[q][c].size() != 0 &&
+              frames[model_queue[q][c][0]].enq_cycle < since) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      gap_armed = '0;
+    end else begin
+      for (int r = 0; r < channel_count; r++) begin
+        if (gap_armed[r] && cycle > gap_eop[r] && tx.valid[r] && tx.sop[r]) begin
+          automatic int gap = int'(cycle - gap_eop[r]);
+          gap_armed[r] = 1'b0;
+          gap_count++;
+          // measured from the MAC's last slot, after any padding
+          if (gap + EOP_TO_SOP_LIMIT - gap_limit[r] > worst_gap) begin
+            worst_gap = gap + EOP_TO_SOP_LIMIT - gap_limit[r];
+          end
+          if (gap > gap_limit[r]) begin
+            gap_late++;
+            fail($sformatf(
+                 "channel %0d: queued frame offers its sop %0d cycles after the eop (limit %0d)",
+                 r,
+                 gap,
+                 gap_limit[r]
+                 ));
+          end
         end
       end
     end
@@ -605,7 +673,9 @@ module tb_nt_egress;
   // waits until every queued copy has left (or been dropped), then checks the books
   task automatic drain(string name, bit expect_leftover);
     int waited = 0;
-    while ((!expect_leftover && !queues_empty()) || cells_in_use != 0) begin
+    // a frame whose cells have all been read and freed may still be on its stream
+    while ((!expect_leftover && !queues_empty()) || cells_in_use != 0
+        || (expect_leftover && (mac_in_frame != '0 || tx.valid != '0))) begin
       @(negedge clk);
       waited++;
       if (waited > DRAIN_LIMIT) begin
@@ -796,6 +866,36 @@ module tb_nt_egress;
              RANDOM_FRAMES / 2, underruns, worst_urgent_wait);
   endtask
 
+  // every destination holds a queue of back-to-back frames, first of every length up to 260
+  // bytes and a spread of longer ones, then short frames alternating with random lengths; the
+  // queues fill with TX_ENABLE clear and all lines start together
+  task automatic scenario_line_rate();
+    int unsigned lengths[$];
+    int unsigned gaps_before = gap_count;
+    configure(1'b0);
+    for (int length = 60; length <= 260; length++) lengths.push_back(length);
+    for (int length = 261; length <= 2044; length += 23) lengths.push_back(length);
+    for (int round = 0; round < 2; round++) begin
+      for (int q = 0; q < MAX_DEST; q++) cfg.port[q].tx_enable = 1'b0;
+      for (int n = 0; n < lengths.size(); n++) begin
+        for (int q = 0; q < MAX_DEST; q++) begin
+          if (dest_exists(q)) begin
+            int unsigned length = (round == 0) ? lengths[(n + 31 * q) % lengths.size()]
+                : (n % 2 == 0) ? 60 : random_length();
+            new_and_enqueue(length, $urandom_range(NUM_BANKS - 1), port_mask_t'(1) << q, -1);
+          end
+        end
+      end
+      for (int r = 0; r < NUM_CHANNELS; r++) last_sop[r] = cycle;
+      for (int q = 0; q < MAX_DEST; q++) cfg.port[q].tx_enable = 1'b1;
+      drain("line rate", 1'b0);
+    end
+    $display(
+        "line rate: %0d frames, %0d queued frames after an eop, worst eop to sop %0d cycles (limit %0d), %0d late",
+        2 * lengths.size() * (NUM_PORTS + 1), gap_count - gaps_before, worst_gap, EOP_TO_SOP_LIMIT,
+        gap_late);
+  endtask
+
   // frames reaching the head during a link fault are dropped and counted
   task automatic scenario_link_fault();
     int unsigned sent_before;
@@ -974,6 +1074,7 @@ module tb_nt_egress;
     end
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "all";
     trace = $test$plusargs("trace");
+    check_gap = 1'b1;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
@@ -995,10 +1096,13 @@ module tb_nt_egress;
     if (scenario == "all" || scenario == "worst") scenario_worst();
     if (scenario == "all" || scenario == "random") scenario_random();
     if (scenario == "all" || scenario == "full") scenario_full_load();
+    if (scenario == "all" || scenario == "line") scenario_line_rate();
     if (scenario == "all" || scenario == "link") scenario_link_fault();
     if (scenario == "all" || scenario == "aligned") scenario_aligned();
     if (scenario == "all" || scenario == "reset") scenario_reset();
 
+    $display("eop to sop: %0d queued frames after an eop, worst %0d cycles (limit %0d), %0d late",
+             gap_count, worst_gap, EOP_TO_SOP_LIMIT, gap_late);
     if (errors != 0) $fatal(1, "tb_nt_egress: %0d errors", errors);
     $display(
         "tb_nt_egress: %0d ports, %0d copies enqueued, %0d sent, %0d credits, %0d cells freed, PASS",

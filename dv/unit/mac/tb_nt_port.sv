@@ -46,6 +46,8 @@ module tb_nt_port;
     int     err_beat;
     bit     preempt;
     bit     matched;
+    int     offer_delay;
+    longint offer_cycle;
   endclass
 
   logic                clk;
@@ -500,12 +502,17 @@ module tb_nt_port;
   int      tx_beat        [2];
   bit      tx_stalled     [2];
   longint  sop_taken_cycle[$];
+  longint  tx_last_eop;
+  int      offer_delays   [$];
+  longint  offer_waits    [$];
 
   function automatic void tx_submit(input bytes_t data, input bit preempt = 1'b0,
                                     input int underrun_beat = -1, input int err_beat = -1,
-                                    input bit ts_request = 1'b0);
+                                    input bit ts_request = 1'b0, input int offer_delay = 0);
     tx_frame frame;
     frame = new();
+    frame.offer_delay = offer_delay;
+    frame.offer_cycle = -1;
     frame.id = next_id++;
     frame.data = data;
     frame.preempt = preempt;
@@ -525,10 +532,15 @@ module tb_nt_port;
       tx_beat[source] = 0;
       tx_stalled[source] = 1'b0;
     end
-    if (tx_current[source] == null) begin
+    // a sop may be held back for some cycles after the previous eop
+    if (tx_current[source] == null || (tx_beat[source] == 0
+        && cycle < tx_last_eop + longint'(tx_current[source].offer_delay))) begin
       if (source == 0) tx_express.valid <= 1'b0;
       else tx_preempt.valid <= 1'b0;
       return;
+    end
+    if (tx_beat[source] == 0 && tx_current[source].offer_cycle < 0) begin
+      tx_current[source].offer_cycle = cycle + 1;
     end
     beats = (tx_current[source].data.size() + 7) / 8;
     data  = '0;
@@ -591,8 +603,13 @@ module tb_nt_port;
           tx_stalled[source] = 1'b1;
         end
         if (valid && ready) begin
-          if (sop) sop_taken_cycle.push_back(cycle);
+          if (sop) begin
+            sop_taken_cycle.push_back(cycle);
+            offer_delays.push_back(tx_current[source].offer_delay);
+            offer_waits.push_back(cycle - tx_current[source].offer_cycle);
+          end
           if (eop) begin
+            tx_last_eop = cycle;
             if (!tx_current[source].matched) tx_pending[source].push_back(tx_current[source]);
             tx_current[source] = null;
           end else begin
@@ -622,6 +639,7 @@ module tb_nt_port;
   int          gap_count;
   int          gap_min;
   int          gap_max;
+  int          start_gaps         [$];
   int unsigned remote_fault_words;
   int unsigned line_frames;
   int unsigned line_errors;
@@ -676,6 +694,7 @@ module tb_nt_port;
                 gap_count++;
                 if (gap < gap_min) gap_min = gap;
                 if (gap > gap_max) gap_max = gap;
+                start_gaps.push_back(gap);
               end
               line_frame_start = cycle;
               line_start_cycles.push_back(cycle);
@@ -1017,6 +1036,64 @@ module tb_nt_port;
     check_counters("transmit lengths");
   endtask
 
+  // The source offers each sop 1 to 5 cycles after the previous eop. A sop offered within 2
+  // cycles is there by the earliest start, so the gap stays 9 to 15 bytes; a later one starts
+  // in the cycle it is offered and is taken in the next.
+  task automatic phase_tx_offer();
+    int paced;
+    int late;
+    loopback <= 1'b1;
+    wait_cycles(4);
+    line_start_cycles = {};
+    line_end_cycles = {};
+    offer_delays = {};
+    offer_waits = {};
+    start_gaps = {};
+    gap_reset();
+    gap_enable = 1'b1;
+    for (int length = 60; length < 460; length++) begin
+      tx_submit(random_bytes(length), 1'b0, -1, -1, 1'b0, length % 5);
+    end
+    wait_tx_drained(2_000_000);
+    wait_rx_drained();
+    gap_enable = 1'b0;
+    loopback <= 1'b0;
+    paced = 0;
+    late  = 0;
+    // the first frame's start has no gap in this phase, so gaps and sop beats align at the end
+    if (start_gaps.size() + 1 < offer_delays.size() || start_gaps.size() > offer_delays.size()) begin
+      fail($sformatf("%0d sop beats taken for %0d gaps", offer_delays.size(), start_gaps.size()));
+    end
+    for (int k = 1; k < offer_delays.size(); k++) begin
+      int gap_index;
+      gap_index = k - (offer_delays.size() - start_gaps.size());
+      if (gap_index < 0) continue;
+      if (offer_delays[k] <= 1) begin
+        paced++;
+        if (start_gaps[gap_index] < 9 || start_gaps[gap_index] > 15) begin
+          fail($sformatf(
+               "sop offered %0d cycles after the eop: gap of %0d bytes",
+               offer_delays[k] + 1,
+               start_gaps[gap_index]
+               ));
+        end
+      end else begin
+        late++;
+        if (offer_waits[k] != 1) begin
+          fail($sformatf(
+               "sop offered %0d cycles after the eop: taken %0d cycles later",
+               offer_delays[k] + 1,
+               offer_waits[k]
+               ));
+        end
+      end
+    end
+    $display(
+        "sop offers: %0d offered by the earliest start with 9 to 15 byte gaps, %0d later and taken at once",
+        paced, late);
+    check_counters("sop offers");
+  endtask
+
   task automatic phase_tx_errors();
     loopback <= 1'b1;
     wait_cycles(4);
@@ -1181,6 +1258,7 @@ module tb_nt_port;
   initial begin
     errors = 0;
     next_id = 0;
+    tx_last_eop = -1000;
     start_delay_min = 1000;
     start_delay_max = 0;
     loopback = 1'b0;
@@ -1217,6 +1295,8 @@ module tb_nt_port;
     cfg.tx_ts_offset <= 32'h7FFF_FFFF - 32'($urandom_range(0, 1000));
     phase_tx_lengths(1'b1);
     $display("two sources done at cycle %0d", cycle);
+    phase_tx_offer();
+    $display("sop offers done at cycle %0d", cycle);
     phase_tx_errors();
     $display("transmit errors done at cycle %0d", cycle);
     phase_disabled();
