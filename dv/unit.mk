@@ -9,7 +9,7 @@ TEST_BUILD ?= build
 TEST_SEED ?= 1
 TEST_TIMEOUT ?= 600
 BUILD_JOBS ?= 1
-SIM ?= verilator
+SIM ?= sim2
 
 sim_compiler_verilator = verilator
 sim_compiler_sim2 = $(SIM2_VERILATE)

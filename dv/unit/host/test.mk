@@ -5,8 +5,3 @@ host_FILES = -f $(RTL_DIR)/pkg/pkg.f $(RTL_DIR)/if/nt_time_if.sv $(RTL_DIR)/if/n
   dv/unit/host/tb_nt_host_port.sv
 $(eval $(call unit_test,host))
 
-# the same bench under the second simulator
-host_sim2_TOP = $(host_TOP)
-host_sim2_FILES = $(host_FILES)
-host_sim2_SIM = sim2
-$(eval $(call unit_test,host_sim2))

@@ -96,6 +96,8 @@ module tb_nt_port;
       .cnt_ev     (cnt_ev)
   );
 
+  nt_mac_bind binds ();
+
   // clock, cycle count and time
   longint cycle;
   int     errors;

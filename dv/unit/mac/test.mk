@@ -4,10 +4,7 @@ mac_port_FLAGS = -LDFLAGS -lz
 mac_port_TIMEOUT = 600
 $(eval $(call unit_test,mac_port))
 
-# the same bench under the second simulator
-mac_port_sim2_TOP = $(mac_port_TOP)
-mac_port_sim2_FILES = $(mac_port_FILES)
-mac_port_sim2_FLAGS = $(mac_port_FLAGS)
-mac_port_sim2_TIMEOUT = $(mac_port_TIMEOUT)
-mac_port_sim2_SIM = sim2
-$(eval $(call unit_test,mac_port_sim2))
+# timestamp offset with sums on every seconds boundary
+ts_offset_TOP = tb_nt_ts_offset
+ts_offset_FILES = -f $(RTL_DIR)/pkg/pkg.f $(RTL_DIR)/mac/nt_ts_offset.sv dv/unit/mac/tb_nt_ts_offset.sv
+$(eval $(call unit_test,ts_offset))

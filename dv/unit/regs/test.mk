@@ -13,9 +13,3 @@ regs_p4_FLAGS = $(regs_FLAGS) -GNUM_PORTS=4 -GSTREAM_TABLE_SIZE=1024 -GMETER_COU
   -GFRER_HISTORY=2 -GGCL_DEPTH=16
 $(eval $(call unit_test,regs_p4))
 
-# the eight-port bench under the second simulator
-regs_sim2_TOP = $(regs_TOP)
-regs_sim2_FILES = $(regs_FILES)
-regs_sim2_FLAGS = $(regs_FLAGS)
-regs_sim2_SIM = sim2
-$(eval $(call unit_test,regs_sim2))

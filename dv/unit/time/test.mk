@@ -2,8 +2,3 @@ time_base_TOP = tb_nt_time_base
 time_base_FILES = -f $(RTL_DIR)/pkg/pkg.f -f $(RTL_DIR)/if/if.f $(RTL_DIR)/time/nt_time_base.sv dv/unit/time/tb_nt_time_base.sv
 $(eval $(call unit_test,time_base))
 
-# the same bench under the second simulator
-time_base_sim2_TOP = $(time_base_TOP)
-time_base_sim2_FILES = $(time_base_FILES)
-time_base_sim2_SIM = sim2
-$(eval $(call unit_test,time_base_sim2))
