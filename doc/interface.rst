@@ -556,12 +556,12 @@ Port p (0 to 7, and 8 for the host) has its registers at ``0x1000 + 0x100 * p``.
      - ``RX_TS_OFFSET``
      - RW
      - 0
-     - signed nanoseconds added to ingress timestamps
+     - signed nanoseconds added to ingress timestamps; not used for port 8
    * - ``0x10``
      - ``TX_TS_OFFSET``
      - RW
      - 0
-     - signed nanoseconds added to egress timestamps
+     - signed nanoseconds added to egress timestamps; not used for port 8
    * - ``0x14``
      - ``PCP_CLASS``
      - RW

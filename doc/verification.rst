@@ -21,18 +21,18 @@ Testbench
    * - AXI4-Lite driver
      - One transfer at a time, with random delays of 0 to 3 cycles on the address, data and response channels. It checks ``BRESP`` and ``RRESP``.
    * - Reference model
-     - Takes every frame with its port and the cycle of its terminate (or of the accepted ``tlast``) and every register write and table command. It runs the arbitration cycle by cycle and decides each frame in pick order, so learning, station moves and table commands meet the frames as the pipeline orders them.
+     - Takes every frame with its port and the cycle of its terminate (or of the accepted ``tlast`` and of the first word after the prefix) and every register write and table command. It runs the arbitration cycle by cycle and decides each frame in pick order, so learning, station moves and table commands meet the frames as the pipeline orders them.
    * - Scoreboard
-     - Matches every frame at every egress port, and the host prefix with its ingress timestamp, against the model. At the end of a test it reads every counter of every port and the transmit timestamp FIFO, and it runs ``tshark -r`` on every capture, the host's included.
+     - Matches every frame at every egress port, and the host prefix with its ingress timestamp, against the model. At the end of a test it reads every counter of every port and the transmit timestamp FIFO, whose entries must come in start order with ports that start in one cycle in ascending order, and it runs ``tshark -r`` on every capture, the host's included.
    * - Watchdog
      - Every test has a cycle limit. A test that reaches it fails.
 
-Frames of one egress port are compared in order per traffic class, because the order across classes depends on transmit timing. Strict priority is checked separately on every test from the start cycles: a frame must not start while a frame of a higher class has waited on its port for more than the 15 cycles an idle port may take. A frame that arrives at a port while an older frame of its class is still expected there is reported as out of order. A frame that no queue expects, a frame left in the model at the end, an underrun, a wrong counter, a wrong prefix or timestamp, a malformed packet in ``tshark``, a missing ``tshark`` and a failed assertion each fail the test.
+Frames of one egress port are compared in order per traffic class, because the order across classes depends on transmit timing. Strict priority is checked separately on every test from the start cycles. A port picks its next frame when the frame ahead of it has been read whole, so a frame of a higher class may be passed by one frame of a lower class that starts after its enqueue, never by two, and on a port that was idle at its enqueue by none that starts more than 15 cycles after it. A frame that arrives at a port while an older frame of its class is still expected there is reported as out of order. A frame that no queue expects, a frame left in the model at the end, an underrun, a wrong counter, a wrong prefix or timestamp, a malformed packet in ``tshark``, a missing ``tshark`` and a failed assertion each fail the test.
 
 Model readings
 ==============
 
-The model follows the interface reference. Where the reference leaves a choice open, the model takes the reading below.
+The model follows the interface reference. Where the reference is silent, the model takes the reading below.
 
 .. list-table::
    :header-rows: 1
@@ -41,32 +41,24 @@ The model follows the interface reference. Where the reference leaves a choice o
      - Reading in the model
    * - PTP detection
      - The ethertype ``0x88F7`` and the IPv4 or IPv6 UDP ports are looked for behind one S-tag and one C-tag.
-   * - ``ACCEPT_TYPES`` 3
-     - Admits every frame, as 0 does.
-   * - Learned entries
-     - A new or moved entry has its hit flag set. A table add leaves the hit flag clear.
+   * - Skipped learn
+     - A learn that is skipped writes nothing: no insert, no move and no hit update.
+   * - Hit updates
+     - Every source lookup that finds the key with the ingress port writes its set, whether or not the hit flag was already set. A source that finds a static entry writes nothing. A destination lookup never sets the hit flag.
    * - Table results
-     - Only reads and lookups define ``TBL_DATA*`` after the command. Add, delete and flush are checked by status and result index.
-   * - Learn in flight
-     - A learn that would write an entry (insert or move) is skipped when another write to the same set was picked less than ``PIPE_LATENCY`` cycles earlier. A refresh of an entry that already holds the ingress port writes nothing.
-   * - Source hits
-     - Only source lookups set the hit flag.
+     - Only reads and lookups define ``TBL_DATA*`` after the command. Add, delete and flush are checked by status, and add and delete by result index as well.
    * - Flooding
      - Floods to every port that exists, the host included, before the ingress port and the non-members of the VID are removed.
    * - Host frame counts
-     - ``RX_FRAMES`` of port 8 counts only frames within the length limits.
-   * - Admission
-     - Each copy is admitted against the thresholds with its queue taken as empty. The tests therefore keep to the reset thresholds, or change them only where the port is idle between frames (a class that holds no cells, a class reserve, a port limit of two cells).
-   * - Increment change
-     - A write of ``TIME_INC_NS`` or ``TIME_INC_FRAC`` applies from the cycle after the write.
-   * - Link fault drops
-     - A copy enqueued toward a port in link fault is counted in ``DROP_LINK`` at once, which holds because the tests keep that port otherwise idle.
+     - ``RX_FRAMES`` of port 8 counts only frames within the length limits. A host frame under 60 bytes, like a short 25GMII frame, makes no pipeline request.
+   * - Host ingress timestamp
+     - The timestamp of a host frame is the time of its first word after the prefix without ``RX_TS_OFFSET`` of port 8, as the host port section defines it, although the register table describes that offset as added to ingress timestamps.
    * - Host byte counts
      - ``RX_BYTES`` and ``TX_BYTES`` of port 8 count the frame plus four bytes, as though it had an FCS, so that a frame counts the same bytes at both ends.
-   * - Time commands
-     - The write of ``TIME_CMD`` is the cycle in which the later of its address and data handshakes completes.
-   * - Timestamp FIFO order
-     - Entries are compared after sorting by time and port, because two ports can start in one cycle.
+   * - Write cycle
+     - The write of ``TIME_CMD``, ``TIME_INC_NS`` or ``TIME_INC_FRAC`` is the cycle in which the later of its address and data handshakes completes.
+
+The model follows the reference, with no reading of its own, in the learn window of two slots for every kind of write, the reset value ``0x007`` of ``PORT_CTRL`` for the host, frames under 64 bytes that make no request whatever else is wrong with them, the admission rule with ``HEADROOM_CELLS``, the order of the transmit timestamp FIFO, the shared high-word latch of the counters, the ignored low address bits, ``ACCEPT_TYPES`` 3, the hit flag set by a learn and written by an add, an aging period of zero, a flush of a port above 8, the host ingress timestamp, the new increment used from the third cycle after its write, and a time command with both bits set.
 
 Test plan
 =========
@@ -89,39 +81,39 @@ Every test builds once per build and is selected by a plusarg. Each one starts f
      - Express 64-byte latency of 48 cycles; arbitration of eight requests in one cycle
      - unicast; flood to seven ports; eight simultaneous requests
    * - ``top_forwarding``
-     - Flooding and learning, unicast to learned stations, a station move, multicast by static entries, a static entry that learning cannot change, lookup, delete and per-port flush, admission with a class that holds no cells, a class reserve and a port limit of two cells, and aging with a short period (present within one period, gone after two, static entries kept).
+     - Flooding and learning, unicast to learned stations, a station move, multicast by static entries, a static entry that learning cannot change, two new sources of one set picked two slots apart (the second is not learned until a later frame) and three slots apart (both learned), adds with the hit flag clear and set, lookup, delete, per-port flush and a flush of ports 9, 15 and 264 (status 3), admission with a class that holds no cells, a class reserve, a port limit of two cells and a headroom that leaves the pool two cells, a station still held more than three sweeps' time after its last hit while the aging period is zero, and aging with a short period (present within one period, gone after two, static entries kept).
      - MAC table rules, set hash, table commands, admission, aging
-     - move; static over learn; lookup hit and miss; flush by port; copy refused; aged entry
+     - move; static over learn; learn skipped and not skipped; lookup hit and miss; flush by port; bad flush port; copy refused; headroom; aged entry; aging stopped
    * - ``top_vlan``
-     - PVID and default priority, tagged and priority-tagged frames, egress tag insert, rewrite and removal with padding to 60 bytes, DEI kept, acceptable frame types 1 and 2, ingress filtering, a VID without members, a remapped ``PCP_CLASS``, an S-tagged frame taken as untagged, and eCPRI frames.
+     - PVID and default priority, tagged and priority-tagged frames, egress tag insert, rewrite and removal with padding to 60 bytes, DEI kept, acceptable frame types 1, 2 and 3, ingress filtering, a VID without members, a remapped ``PCP_CLASS``, an S-tagged frame taken as untagged, and eCPRI frames.
      - VLAN classification and egress tagging
      - insert; remove; rewrite; each drop reason
    * - ``top_host``
-     - PTP over Ethernet, IPv4 and IPv6 and link-local frames trapped to the host with reason, length and ingress timestamp (with positive and negative ``RX_TS_OFFSET``), the same frames forwarded where trapping is off, directed host frames with and without a class and with egress timestamp requests (tags, ports and times in the FIFO with ``TX_TS_OFFSET``), a directed mask limited to the ports that exist, host frames forwarded by the tables, host length limits and a table entry toward the host. Time set and adjust commands are checked through the timestamps of trapped frames, and a read of ``TIME_NS`` must fall between its address and data cycles. The host sink holds back at random throughout.
+     - PTP over Ethernet, IPv4 and IPv6 and link-local frames trapped to the host with reason, length and ingress timestamp (with positive and negative ``RX_TS_OFFSET``), the same frames forwarded where trapping is off, directed host frames with and without a class and with egress timestamp requests (tags, ports and times in the FIFO with ``TX_TS_OFFSET``), a directed mask limited to the ports that exist, a directed copy back to the host whose prefix carries the time of its first word after the prefix plus ``RX_TS_OFFSET`` of port 8, a link-local frame from the host without a directed mask (``DROP_NO_DEST``), transfers whose ``tlast`` comes on the first or second prefix word followed by a good frame, host frames forwarded by the tables, host length limits and a table entry toward the host. Time set and adjust commands are checked through the timestamps of trapped frames, and a read of ``TIME_NS`` must fall between its address and data cycles. The host sink holds back at random throughout.
      - Host port, traps, timestamps, time base
-     - reasons 1, 2 and 3 and forwarded; back-pressure; directed mask; runt and oversize from the host
+     - reasons 1, 2 and 3 and forwarded; back-pressure; directed mask; host to host; link-local from the host; tlast in the prefix; runt and oversize from the host
    * - ``top_rx_errors``
      - Every receive error kind on one port with five-byte gaps: bad preamble byte, bad SFD, error character, another control character, missing terminate, oversize, runt, FCS error, and pairs that check the order of the rules. A port with ``RX_ENABLE`` clear counts nothing, and ``MAX_FRAME`` is inclusive. Good frames between the bad ones must all arrive.
      - Receive error rules and their order
      - each counter; each precedence pair; both start lanes
    * - ``top_runt_storm``
-     - Seven ports send runts back to back at five-byte gaps while the eighth sends a conforming stream at full rate. The stream must lose nothing and every runt is counted.
+     - Seven ports send runts back to back at five-byte gaps while the eighth sends a conforming stream at full rate. A quarter of the runts carry an error character, an eighth a bad preamble byte and an eighth a wrong FCS. The stream must lose nothing and every runt is counted by its first rule.
      - Runts never reach the pipeline
-     - 2,500 runts a port
+     - 2,500 runts a port; runts with an error character, a bad preamble and a wrong FCS
    * - ``top_link_fault``
-     - Local fault ordered sets received on one port make it send remote fault and drop the frames toward it in ``DROP_LINK``, remote fault on another port makes it send idle, ``PORT_STATUS`` follows the fault and clears 128 cycles after it, ``IRQ_STATUS`` bit 3 is set, and frames pass again afterwards. A port with ``TX_ENABLE`` clear sends nothing while frames queue for it, and sends them in order once enabled.
+     - Local fault ordered sets received on one port make it send remote fault and drop the frames toward it in ``DROP_LINK``, remote fault on another port makes it send idle, ``PORT_STATUS`` follows the fault and clears 128 cycles after it, ``IRQ_STATUS`` bit 3 is set, and frames pass again afterwards. A 2,000-byte frame on the line when local fault begins is sent whole before remote fault is sent, and remote fault received right after local fault on one port turns the remote fault it sends into idle while ``PORT_STATUS`` stays set until 128 cycles after the last set. A port with ``TX_ENABLE`` clear sends nothing while frames queue for it, and sends them in order once enabled.
      - Link fault signalling, ``TX_ENABLE``
-     - local fault; remote fault; recovery; transmit held
+     - local fault; remote fault; local then remote; fault during a frame; recovery; transmit held
    * - ``top_priority``
      - Three ports send 1,500-byte frames of classes 0 to 2 to one egress port at three times its rate, so its queues fill, while a fourth port sends short frames of classes 4 to 7 to it. No frame may start while a frame of a higher class has waited more than 15 cycles since its enqueue, and every class keeps its order.
      - Strict priority, eight classes a port
      - higher class overtaking a backlog; four high classes
    * - ``top_arbitration``
-     - Every port sends 64- to 72-byte frames at five- to nine-byte gaps, and the host a steady stream of directed frames, nearly all into one egress port and one class, so the order at that port is the pick order of the pipeline and must equal the model's. The test fails when the model is altered to give the host the priority of an express channel, so it covers the order of rules 2 and 3. The age rule cannot be reached while every frame arrives on an express channel, because those channels make fewer than one request a cycle.
+     - Every port sends 64- to 72-byte frames at five- to nine-byte gaps, and the host a steady stream of directed frames, nearly all into one egress port and one class, so the order at that port is the pick order of the pipeline and must equal the model's. Runts with an error character among the frames must not move a pick; the test fails when the model lets them make requests. The test fails when the model is altered to give the host the priority of an express channel, so it covers the order of rules 2 and 3. The age rule cannot be reached while every frame arrives on an express channel, because those channels make fewer than one request a cycle.
      - Arbitration order, enqueue in pick order
      - express ahead of an older host request; 90% pipeline load
    * - ``top_reset``
-     - Reset alone with idle lines and ports that accept nothing, a read and a write in the first cycle after reset ends, register reset values, byte strobes, writes to read-only registers, ``SLVERR`` outside the map, ``IRQ_STATUS`` write-one-to-clear, then reset in mid-traffic followed by the same checks and clean traffic with counters from zero.
+     - Reset alone with idle lines and ports that accept nothing, a read and a write in the first cycle after reset ends, register reset values (``PORT_CTRL`` of port 8 included), byte strobes, accesses with the two low address bits set, writes to read-only registers, ``SLVERR`` outside the map, ``IRQ_STATUS`` write-one-to-clear, then reset in mid-traffic followed by the same checks, clean traffic with counters from zero, and high words of other counters read after one counter's low word.
      - Reset alone, in mid-traffic, access in the first cycle after reset
      - receive and transmit lines cut mid-frame; both host streams cut mid-frame
    * - ``top_random_init``
@@ -154,7 +146,7 @@ Running
 Limits
 ======
 
-The model does not track buffer occupancy, so admission is checked only at the reset thresholds and at thresholds that refuse a whole class. Admission drops of a port with ``TX_ENABLE`` clear, ``PREEMPT_CLASSES`` and a change of the time increment are not driven by any test. Preemption, stream filters, meters, replication and gates are outside this testbench until their registers are specified in the interface reference.
+The model applies the admission rule with the class, port and pool counts taken as empty, so admission is checked only at the reset thresholds and at thresholds that decide a copy alone (a class that holds no cells, a class reserve, a port limit of two cells, a headroom that leaves the pool two cells). A copy enqueued toward a port in link fault is counted in ``DROP_LINK`` at once, which holds because the tests keep that port otherwise idle. The model does not know the slots of table commands, aging steps and flush steps, so it cannot predict a learn skipped after one of them; the tests keep learning away from table commands, and a learn that meets an aging step of its set while a short period runs would be reported falsely. Every count in the tests stays under 2^32, so the shared high-word latch is checked with a latch that holds zero. Admission drops of a port with ``TX_ENABLE`` clear, ``PREEMPT_CLASSES`` and a change of the time increment are not driven by any test. Preemption, stream filters, meters, replication and gates are outside this testbench until their registers are specified in the interface reference.
 
 Cases for units not yet built
 =============================

@@ -10,6 +10,8 @@ void AxisSource::abort() {
   frames_.clear();
   words_.clear();
   valid_ = false;
+  accepted_ = 0;
+  first_data_cycle_ = 0;
 }
 
 void AxisSource::drive(bool &valid, uint64_t &data, uint8_t &keep, bool &last) {
@@ -20,7 +22,7 @@ void AxisSource::drive(bool &valid, uint64_t &data, uint8_t &keep, bool &last) {
     word0 |= static_cast<uint64_t>(frame.timestamp_tag) << 24;
     if (frame.class_select) word0 |= (8ull | (frame.class_value & 7)) << 32;
     words_.push_back({word0, 0xFF, false});
-    words_.push_back({0, 0xFF, false});
+    if (!frame.data.empty() || frame.prefix_words > 1) words_.push_back({0, 0xFF, false});
     for (size_t offset = 0; offset < frame.data.size(); offset += 8) {
       Word word{0, 0, false};
       for (size_t i = 0; i < 8 && offset + i < frame.data.size(); i++) {
@@ -46,10 +48,14 @@ void AxisSource::handshake(uint64_t cycle, bool ready) {
   Word word = words_.front();
   words_.pop_front();
   valid_ = false;
+  if (accepted_++ == PREFIX_WORDS) first_data_cycle_ = cycle;
   if (word.last) {
     HostTxFrame frame = frames_.front();
     frames_.pop_front();
-    if (on_last) on_last(frame, cycle);
+    uint64_t first_data = first_data_cycle_;
+    accepted_ = 0;
+    first_data_cycle_ = 0;
+    if (on_last) on_last(frame, cycle, first_data);
   }
 }
 

@@ -19,6 +19,8 @@ struct HostTxFrame {
   bool class_select = false;
   uint8_t class_value = 0;
   std::vector<uint8_t> data;
+  // words of the prefix sent when the frame has no data, for tlast within the prefix
+  int prefix_words = PREFIX_WORDS;
 };
 
 struct HostRxFrame {
@@ -33,7 +35,8 @@ class AxisSource {
  public:
   std::mt19937_64 *random = nullptr;
   double valid_probability = 0.7;
-  std::function<void(const HostTxFrame &, uint64_t)> on_last;
+  // the frame, the cycle of its last word and the cycle of its first word after the prefix (0 when none)
+  std::function<void(const HostTxFrame &, uint64_t, uint64_t)> on_last;
 
   void send(const HostTxFrame &frame);
   void drive(bool &valid, uint64_t &data, uint8_t &keep, bool &last);
@@ -51,6 +54,8 @@ class AxisSource {
   std::deque<HostTxFrame> frames_;
   std::deque<Word> words_;
   bool valid_ = false;
+  int accepted_ = 0;
+  uint64_t first_data_cycle_ = 0;
 };
 
 // frames out of m_axis, with random tready

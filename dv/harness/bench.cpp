@@ -56,11 +56,11 @@ Bench::Bench(VerilatedContext *context, const Options &opts)
   std::string host_path = options.out_dir + "/host_out.pcap";
   if (!host_capture.open(host_path)) fatal("cannot write " + host_path);
   host_in.random = &random;
-  host_in.on_last = [this](const HostTxFrame &frame, uint64_t last_cycle) {
+  host_in.on_last = [this](const HostTxFrame &frame, uint64_t last_cycle, uint64_t first_data_cycle) {
     RxFrame rx = host_frames_[frame.id];
     host_frames_.erase(frame.id);
     rx.end_cycle = last_cycle;
-    rx.start_cycle = last_cycle;
+    rx.start_cycle = first_data_cycle;
     host_last_cycle[frame.id] = last_cycle;
     model.receive(rx);
   };
@@ -421,6 +421,7 @@ void Bench::on_gmii_frame(const GmiiReceived &received) {
     TimestampEntry entry;
     entry.port = received.port;
     entry.tag = matched.timestamp_tag;
+    entry.start_cycle = received.start_cycle;
     entry.time = model.time_with_offset(received.start_cycle, model.port_config(received.port).tx_ts_offset);
     expected_timestamps.push_back(entry);
   }
@@ -486,7 +487,10 @@ void Bench::check_timestamps() {
   std::vector<TimestampEntry> observed;
   for (int i = 0; i < 64; i++) {
     uint32_t info = read(reg::TXTS_INFO);
-    if (!(info >> 31)) break;
+    if (!(info >> 31)) {
+      if (info != 0) error("TXTS_INFO of an empty FIFO reads " + hex(info));
+      break;
+    }
     TimestampEntry entry;
     entry.port = (info >> 8) & 0xF;
     entry.tag = static_cast<uint8_t>(info);
@@ -494,14 +498,14 @@ void Bench::check_timestamps() {
     entry.time.seconds = read(reg::TXTS_SEC_LO) | static_cast<uint64_t>(read(reg::TXTS_SEC_HI) & 0xFFFF) << 32;
     observed.push_back(entry);
   }
-  // entries of two ports that start in one cycle may be queued in either order
+  // FIFO order: by start cycle, and ports that start in one cycle in ascending order
   auto earlier = [](const TimestampEntry &a, const TimestampEntry &b) {
-    if (a.time.seconds != b.time.seconds) return a.time.seconds < b.time.seconds;
-    if (a.time.nanoseconds != b.time.nanoseconds) return a.time.nanoseconds < b.time.nanoseconds;
+    if (a.start_cycle != b.start_cycle) return a.start_cycle < b.start_cycle;
     return a.port < b.port;
   };
-  std::sort(observed.begin(), observed.end(), earlier);
   std::sort(expected_timestamps.begin(), expected_timestamps.end(), earlier);
+  if (expected_timestamps.size() > TXTS_DEPTH && !(read(reg::IRQ_STATUS) & 2))
+    error("IRQ_STATUS bit 1 clear after " + std::to_string(expected_timestamps.size()) + " timestamps");
   size_t count = std::min<size_t>(expected_timestamps.size(), TXTS_DEPTH);
   if (observed.size() != count)
     error("transmit timestamp FIFO held " + std::to_string(observed.size()) + " entries, expected " +
@@ -555,7 +559,8 @@ void Bench::check_captures() {
   }
 }
 
-// a frame of a higher class that was waiting long enough must not be passed by a lower one
+// a port picks its next frame when the frame ahead has been read whole, so a waiting frame of a higher class
+// may be passed by at most one frame of a lower class that starts after its enqueue
 void Bench::check_priority() {
   std::vector<std::vector<const Delivery *>> by_port(NUM_PORTS);
   for (const Delivery &delivery : deliveries) {
@@ -566,21 +571,27 @@ void Bench::check_priority() {
   for (auto &list : by_port) {
     std::sort(list.begin(), list.end(),
               [](const Delivery *a, const Delivery *b) { return a->start_cycle < b->start_cycle; });
-    for (size_t i = 0; i < list.size(); i++) {
-      for (size_t j = i + 1; j < list.size(); j++) {
+    for (size_t j = 0; j < list.size(); j++) {
+      const Delivery &waiting = *list[j];
+      int passed_by = 0;
+      for (size_t i = 0; i < j; i++) {
         const Delivery &passed = *list[i];
-        const Delivery &waiting = *list[j];
         if (passed.expected.traffic_class > waiting.expected.traffic_class &&
             passed.expected.enqueue_cycle > waiting.expected.enqueue_cycle)
           overtakes++;
-        if (waiting.expected.traffic_class <= passed.expected.traffic_class) continue;
-        if (waiting.expected.enqueue_cycle + TX_START_BOUND >= passed.start_cycle) continue;
-        if (violations++ < 5)
+        if (passed.expected.traffic_class >= waiting.expected.traffic_class) continue;
+        if (passed.start_cycle <= waiting.expected.enqueue_cycle) continue;
+        // a port idle at the enqueue had picked the lower frame already, so it starts within the bound
+        // (a port held by TX_ENABLE is not idle in this sense; no test holds two classes on one)
+        bool idle = i == 0 || list[i - 1]->end_cycle < waiting.expected.enqueue_cycle;
+        bool late = idle && passed.start_cycle > waiting.expected.enqueue_cycle + TX_START_BOUND;
+        if ((++passed_by == 2 || late) && violations++ < 5)
           error("port " + std::to_string(passed.expected.port) + ": class " +
                 std::to_string(passed.expected.traffic_class) + " frame started at " +
-                std::to_string(passed.start_cycle) + " while a class " +
-                std::to_string(waiting.expected.traffic_class) + " frame waited since " +
-                std::to_string(waiting.expected.enqueue_cycle));
+                std::to_string(passed.start_cycle) + " ahead of a class " +
+                std::to_string(waiting.expected.traffic_class) + " frame enqueued at " +
+                std::to_string(waiting.expected.enqueue_cycle) +
+                (late ? " on an idle port" : " as the second lower-class frame to pass it"));
       }
     }
   }

@@ -45,6 +45,7 @@ struct TimestampEntry {
   int port = 0;
   uint8_t tag = 0;
   PtpTime time;
+  uint64_t start_cycle = 0;
 };
 
 class Bench {

@@ -98,6 +98,7 @@ void Model::reset() {
     port.class_min_cells.fill(0);
     port.class_max_cells.fill(65536);
   }
+  ports_[HOST_PORT].ctrl = HOST_PORT_CTRL_RESET;
   for (auto &row : counters_) row.fill(0);
   link_fault_.fill(false);
   vlan_table_.assign(NUM_VIDS, VlanEntry());
@@ -123,7 +124,7 @@ void Model::reset() {
   channels_.assign(2 * num_ports_ + 1, std::deque<Request>());
   next_pick_cycle_ = 0;
   pending_ = 0;
-  learns_in_flight_.clear();
+  set_written_.assign(MAC_SETS, 0);
   for (auto &port : expected)
     for (auto &queue : port) queue.clear();
   expected_total = 0;
@@ -162,6 +163,7 @@ PtpTime Model::time_with_offset(uint64_t cycle, int32_t offset_ns) const {
 // registers
 
 void Model::write_register(uint32_t address, uint32_t data, uint64_t cycle) {
+  address &= ~3u;
   if (address >= reg::PORT_BASE && address < reg::PORT_BASE + reg::PORT_STRIDE * MASK_BITS) {
     int port = (address - reg::PORT_BASE) / reg::PORT_STRIDE;
     uint32_t offset = (address - reg::PORT_BASE) % reg::PORT_STRIDE;
@@ -195,8 +197,8 @@ void Model::write_register(uint32_t address, uint32_t data, uint64_t cycle) {
     case reg::HEADROOM_CELLS: headroom_cells_ = data & 0x1FFFF; break;
     case reg::TIME_INC_NS:
     case reg::TIME_INC_FRAC: {
-      // model choice: a new increment applies from the cycle after the write
-      uint64_t effective = cycle + 1;
+      // the new increment is first added in the third cycle after the write
+      uint64_t effective = cycle + 2;
       unsigned __int128 total =
           time_origin_fraction_ + static_cast<unsigned __int128>(effective - time_origin_cycle_) * time_increment_;
       PtpTime now = time_at(effective);
@@ -220,7 +222,8 @@ void Model::write_register(uint32_t address, uint32_t data, uint64_t cycle) {
         time_origin_cycle_ = effective;
         time_origin_seconds_ = (static_cast<uint64_t>(time_set_sec_hi_) << 32) | time_set_sec_lo_;
         time_origin_fraction_ = static_cast<unsigned __int128>(time_set_ns_) << 32;
-      } else if (data & 2) {
+      }
+      if (data & 2) {
         unsigned __int128 elapsed = static_cast<unsigned __int128>(effective - time_origin_cycle_) * time_increment_;
         uint32_t fraction = static_cast<uint32_t>(time_origin_fraction_ + elapsed);
         PtpTime adjusted = time_with_offset(effective, static_cast<int32_t>(time_adjust_ns_));
@@ -235,6 +238,7 @@ void Model::write_register(uint32_t address, uint32_t data, uint64_t cycle) {
 }
 
 uint32_t Model::register_value(uint32_t address) const {
+  address &= ~3u;
   if (address >= reg::PORT_BASE && address < reg::PORT_BASE + reg::PORT_STRIDE * MASK_BITS) {
     int port = (address - reg::PORT_BASE) / reg::PORT_STRIDE;
     uint32_t offset = (address - reg::PORT_BASE) % reg::PORT_STRIDE;
@@ -295,9 +299,11 @@ void Model::receive(const RxFrame &frame) {
   const PortConfig &config = ports_[frame.port];
   if (frame.port != HOST_PORT && !(config.ctrl & ctrl::RX_ENABLE)) return;
 
+  // under 64 bytes: counted by the first rule that applies, and no request
   int error = rx_error(frame);
-  if (error == RX_RUNT) {
-    counters_[frame.port][RX_RUNT]++;
+  bool short_frame = frame.port == HOST_PORT ? error == RX_RUNT : frame.wire_length < 64;
+  if (short_frame) {
+    counters_[frame.port][error]++;
     return;
   }
 
@@ -374,9 +380,9 @@ Presence Model::mac_presence(uint64_t mac, int vid, uint64_t cycle) const {
   for (int way = 0; way < MAC_WAYS; way++) {
     const MacEntry &entry = mac_table_[set * MAC_WAYS + way];
     if (!entry.valid || entry.mac != mac || entry.vid != vid) continue;
-    if (entry.is_static || !(fdb_ctrl_ & 2)) return Presence::PRESENT;
+    if (entry.is_static || !(fdb_ctrl_ & 2) || aging_period_ == 0) return Presence::PRESENT;
     uint64_t period = static_cast<uint64_t>(aging_period_) * 256;
-    uint64_t age = cycle - entry.last_hit_cycle;
+    uint64_t age = cycle - entry.last_hit_cycle + (entry.written_clear ? period : 0);
     // a sweep visits the sets one a maintenance slot, so allow one sweep beyond two periods
     if (age < period) return Presence::PRESENT;
     if (age > 2 * period + 2 * MAC_SETS) return Presence::ABSENT;
@@ -385,54 +391,54 @@ Presence Model::mac_presence(uint64_t mac, int vid, uint64_t cycle) const {
   return Presence::ABSENT;
 }
 
+bool Model::written_recently(int set, uint64_t slot) const {
+  uint64_t written = set_written_[set];
+  return written != 0 && slot >= written && slot - (written - 1) <= LEARN_SKIP_SLOTS;
+}
+
+// model choice: a skipped learn writes nothing at all, a hit update included, and every source hit is a write
 void Model::learn(const RxFrame &frame, const ParsedFrame &parsed, int vid, uint64_t pick_cycle) {
   if (frame.port == HOST_PORT) return;
   if (!(fdb_ctrl_ & 1) || !(ports_[frame.port].ctrl & ctrl::LEARN_ENABLE)) return;
   if (parsed.source & 0x010000000000ull) return;
 
-  while (!learns_in_flight_.empty() && learns_in_flight_.front().second + PIPE_LATENCY <= pick_cycle)
-    learns_in_flight_.pop_front();
-
   int set = mac_set(parsed.source, vid);
   uint16_t port_bit = static_cast<uint16_t>(1u << frame.port);
   MacEntry *entry = find_entry(parsed.source, vid);
+  // model choice: a source that hits a static entry writes nothing
   if (entry && entry->is_static) return;
-  if (entry && entry->mask == port_bit) {
-    entry->hit = true;
-    entry->last_hit_cycle = pick_cycle;
-    return;
-  }
+  if (written_recently(set, pick_cycle)) return;
 
-  // model choice: only a learn that writes an entry (insert or move) holds its set in flight
-  for (const auto &in_flight : learns_in_flight_) {
-    if (in_flight.first == set) return;
-  }
   if (entry) {
     entry->mask = port_bit;
     entry->hit = true;
     entry->last_hit_cycle = pick_cycle;
+    entry->written_clear = false;
   } else {
     MacEntry *free_way = nullptr;
     for (int way = 0; way < MAC_WAYS && !free_way; way++) {
       if (!mac_table_[set * MAC_WAYS + way].valid) free_way = &mac_table_[set * MAC_WAYS + way];
     }
     if (!free_way) return;
+    *free_way = MacEntry();
     free_way->valid = true;
     free_way->mac = parsed.source;
     free_way->vid = static_cast<uint16_t>(vid);
     free_way->mask = port_bit;
-    free_way->is_static = false;
     free_way->hit = true;
     free_way->last_hit_cycle = pick_cycle;
   }
-  learns_in_flight_.emplace_back(set, pick_cycle);
+  mark_written(set, pick_cycle);
 }
 
 bool Model::admit(int port, int traffic_class, uint32_t cells) const {
-  // model choice: queues are taken as empty at enqueue, which holds at the light loads of the tests
+  // limit: the class, port and pool counts are taken as empty, which holds at the light loads of the tests
   const PortConfig &config = ports_[port];
-  if (cells <= config.class_min_cells[traffic_class]) return true;
-  return cells <= config.class_max_cells[traffic_class] && cells <= config.port_max_cells && cells <= pool_cells_;
+  int64_t n = cells;
+  int64_t pool_limit = static_cast<int64_t>(TOTAL_CELLS) - headroom_cells_;
+  if (n > pool_limit) return false;
+  if (n <= config.class_min_cells[traffic_class]) return true;
+  return n <= config.class_max_cells[traffic_class] && n <= config.port_max_cells && n <= pool_cells_;
 }
 
 std::vector<uint8_t> Model::edit_for_port(const RxFrame &frame, const ParsedFrame &parsed, int port, int vid,
@@ -466,7 +472,9 @@ void Model::enqueue(const RxFrame &frame, const ParsedFrame &parsed, int destina
   out.traffic_class = directed && frame.class_select ? frame.class_value : ports_[destination].class_of(priority);
   if (destination == HOST_PORT) {
     out.data = frame.data;
-    out.ingress_time = time_with_offset(frame.start_cycle, ports_[frame.port].rx_ts_offset);
+    // model choice: a host frame's timestamp takes no RX_TS_OFFSET, as the host port section defines it
+    int32_t offset = frame.port == HOST_PORT ? 0 : ports_[frame.port].rx_ts_offset;
+    out.ingress_time = time_with_offset(frame.start_cycle, offset);
   } else if (directed) {
     out.data = frame.data;
   } else {
@@ -527,8 +535,7 @@ void Model::decide(const RxFrame &frame, uint64_t pick_cycle) {
     return;
   }
 
-  // acceptable frame types, then ingress filtering
-  // model choice: type 3 admits every frame, as type 0 does
+  // acceptable frame types (3 acts as 0), then ingress filtering
   int accept = config.accept_types();
   if ((accept == 1 && vid_zero) || (accept == 2 && !vid_zero)) {
     count[DROP_VLAN]++;
@@ -572,11 +579,11 @@ void Model::decide(const RxFrame &frame, uint64_t pick_cycle) {
   finish(mask, reason);
 }
 
-// entries past two aging periods are gone, and none can age before two periods have passed
+// entries past two aging periods are gone, and one written with its hit flag clear past one
 void Model::expire(uint64_t cycle) {
-  if (!(fdb_ctrl_ & 2)) return;
+  if (!(fdb_ctrl_ & 2) || aging_period_ == 0) return;
   uint64_t period = static_cast<uint64_t>(aging_period_) * 256;
-  if (cycle <= 2 * period + 2 * MAC_SETS) return;
+  if (cycle <= period + 2 * MAC_SETS) return;
   for (MacEntry &entry : mac_table_) {
     if (!entry.valid || entry.is_static) continue;
     if (mac_presence(entry.mac, entry.vid, cycle) == Presence::ABSENT) entry = MacEntry();
@@ -648,7 +655,8 @@ TableResult Model::table_command(int table, int op, uint32_t index, const std::a
       entry.vid = static_cast<uint16_t>(vid);
       entry.mask = static_cast<uint16_t>(data[2] & 0x1FF);
       entry.is_static = (data[2] >> 16) & 1;
-      entry.hit = false;
+      entry.hit = (data[2] >> 18) & 1;
+      entry.written_clear = !entry.hit;
       entry.last_hit_cycle = cycle;
       result.index = target;
       break;
@@ -667,9 +675,14 @@ TableResult Model::table_command(int table, int op, uint32_t index, const std::a
     }
     case OP_FLUSH: {
       bool by_port = (data[2] >> 31) & 1;
+      uint32_t flush_port = index & 0xFFFF;
+      if (by_port && flush_port > HOST_PORT) {
+        result.status = STATUS_BAD_ARG;
+        break;
+      }
       for (auto &entry : mac_table_) {
         if (!entry.valid || entry.is_static) continue;
-        if (by_port && entry.mask != (1u << (index & 0xF))) continue;
+        if (by_port && entry.mask != (1u << flush_port)) continue;
         entry = MacEntry();
       }
       break;

@@ -17,6 +17,9 @@ constexpr int PIPE_LATENCY = 16;
 constexpr int ARB_AGE_LIMIT = 16;
 constexpr int TX_START_BOUND = 15;
 constexpr int CHANNEL_QUEUE_DEPTH = 2;
+constexpr int LEARN_SKIP_SLOTS = 2;
+constexpr uint32_t HOST_PORT_CTRL_RESET = 0x007;
+constexpr uint32_t TOTAL_CELLS = 65536;
 constexpr int MAC_SETS = 2048;
 constexpr int MAC_WAYS = 4;
 constexpr int NUM_VIDS = 4096;
@@ -174,6 +177,8 @@ struct MacEntry {
   bool is_static = false;
   bool hit = false;
   uint64_t last_hit_cycle = 0;
+  // written with the hit flag clear, so the first sweep may remove it
+  bool written_clear = false;
 };
 
 enum class Presence { PRESENT, ABSENT, EITHER };
@@ -292,8 +297,10 @@ class Model {
   uint64_t next_pick_cycle_ = 0;
   size_t pending_ = 0;
 
-  // learns still in the pipeline: set and pick cycle
-  std::deque<std::pair<int, uint64_t>> learns_in_flight_;
+  // last pipeline slot that wrote each set of the MAC table
+  std::vector<uint64_t> set_written_;
+  void mark_written(int set, uint64_t slot) { set_written_[set] = slot + 1; }
+  bool written_recently(int set, uint64_t slot) const;
 };
 
 }  // namespace nt

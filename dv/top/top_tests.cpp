@@ -62,6 +62,42 @@ void learn_stations(Bench &bench, int station = 0) {
   bench.drain(DRAIN_LIMIT);
 }
 
+std::array<uint32_t, 8> mac_key(uint64_t mac, int vid) {
+  std::array<uint32_t, 8> key{};
+  key[0] = static_cast<uint32_t>(mac);
+  key[1] = static_cast<uint32_t>(mac >> 32 & 0xFFFF) | static_cast<uint32_t>(vid) << 16;
+  return key;
+}
+
+// pick slot of a frame that left somewhere, from the model
+uint64_t pick_slot(Bench &bench, uint64_t id) {
+  for (const Delivery &delivery : bench.deliveries)
+    if (delivery.expected.id == id) return delivery.expected.pick_cycle;
+  bench.error("frame " + std::to_string(id) + " was never delivered");
+  return 0;
+}
+
+// two new sources of one set from two ports, their frames starting in one cycle on idle lines so that the
+// terminates, and with an idle pipeline the picks, are `apart` cycles apart
+void learn_pair(Bench &bench, uint64_t first, int apart, bool second_learned) {
+  uint64_t second = first ^ 0x801;
+  if (mac_set(first, 1) != mac_set(second, 1)) bench.error("learn window: sources in different sets");
+  bench.drain(DRAIN_LIMIT);
+  // the terminate sits at byte length + 12 from the start character
+  const int first_length = 60;
+  uint64_t a = bench.send(1, line_frame(udp_frame(BROADCAST, first, first_length, next_payload_id++)));
+  uint64_t b = bench.send(2, line_frame(udp_frame(BROADCAST, second, first_length + 8 * apart, next_payload_id++)));
+  bench.drain(DRAIN_LIMIT);
+  uint64_t slots = pick_slot(bench, b) - pick_slot(bench, a);
+  if (slots != static_cast<uint64_t>(apart))
+    bench.error("learn window: picks " + std::to_string(slots) + " slots apart, wanted " + std::to_string(apart));
+  bench.table(TABLE_MAC, OP_LOOKUP, 0, mac_key(first, 1));
+  TableResult found = bench.table(TABLE_MAC, OP_LOOKUP, 0, mac_key(second, 1));
+  if ((found.status == STATUS_DONE) != second_learned)
+    bench.error("learn window: second source " + std::string(second_learned ? "not learned" : "learned") + " " +
+                std::to_string(apart) + " slots after the first");
+}
+
 void finish_checks(Bench &bench) {
   bench.drain(DRAIN_LIMIT);
   bench.check_counters();
@@ -259,13 +295,17 @@ void test_latency(Bench &bench) {
 
 void test_forwarding(Bench &bench) {
   start(bench);
+  // a period of zero stops aging until the aging phase below
+  bench.write(reg::AGING_PERIOD, 0);
 
   // flooding, and learning from the floods
   learn_stations(bench, 1);
 
   // unicast to every learned station
+  std::vector<uint64_t> unicast_ids;
   for (int port = 0; port < NUM_PORTS; port++) {
-    bench.send(port, line_frame(unicast(port, (port + 3) % NUM_PORTS, 64 + 37 * port, 1), 5, GapMode::MINIMUM));
+    unicast_ids.push_back(
+        bench.send(port, line_frame(unicast(port, (port + 3) % NUM_PORTS, 64 + 37 * port, 1), 5, GapMode::MINIMUM)));
   }
   bench.drain(DRAIN_LIMIT);
 
@@ -301,6 +341,24 @@ void test_forwarding(Bench &bench) {
   bench.send(0, line_frame(udp_frame(station_mac(1, 7), station_mac(0, 1), 60, next_payload_id++)));
   bench.drain(DRAIN_LIMIT);
 
+  // learn window: a learn two slots after a write of its set is skipped, three slots after it is not
+  const uint64_t skipped = 0x02000A5A0000ull;
+  learn_pair(bench, skipped, 2, false);
+  learn_pair(bench, 0x02000A6B1000ull, 3, true);
+  // a later frame learns the skipped source
+  bench.send(3, line_frame(udp_frame(BROADCAST, skipped ^ 0x801, 60, next_payload_id++)));
+  bench.drain(DRAIN_LIMIT);
+  TableResult later = bench.table(TABLE_MAC, OP_LOOKUP, 0, mac_key(skipped ^ 0x801, 1));
+  if (later.status != STATUS_DONE) bench.error("learn window: skipped source not learned by a later frame");
+
+  // an add writes the hit flag as given
+  for (uint32_t hit : {0u, 1u}) {
+    std::array<uint32_t, 8> entry = mac_key(0x02000C000000ull + hit, 1);
+    entry[2] = 1u << 3 | hit << 18;
+    bench.table(TABLE_MAC, OP_ADD, 0, entry);
+    bench.table(TABLE_MAC, OP_LOOKUP, 0, mac_key(0x02000C000000ull + hit, 1));
+  }
+
   // delete, lookup of a missing key, then flooding again
   key[0] = static_cast<uint32_t>(station_mac(3, 1));
   key[1] = static_cast<uint32_t>(station_mac(3, 1) >> 32) | 1u << 16;
@@ -309,9 +367,13 @@ void test_forwarding(Bench &bench) {
   bench.send(0, line_frame(udp_frame(station_mac(3, 1), station_mac(0, 1), 70, next_payload_id++)));
   bench.drain(DRAIN_LIMIT);
 
-  // flush the dynamic entries of port 1, then a frame to its station floods
+  // flush the dynamic entries of port 1, then a frame to its station floods; a port above 8 is refused
   std::array<uint32_t, 8> flush{};
   flush[2] = 1u << 31;
+  for (uint32_t port : {9u, 15u, 0x108u}) {
+    TableResult refused = bench.table(TABLE_MAC, OP_FLUSH, port, flush);
+    if (refused.status != STATUS_BAD_ARG) bench.error("flush of port " + std::to_string(port) + " not refused");
+  }
   bench.table(TABLE_MAC, OP_FLUSH, 1, flush);
   bench.send(0, line_frame(udp_frame(station_mac(1, 1), station_mac(0, 1), 70, next_payload_id++)));
   bench.drain(DRAIN_LIMIT);
@@ -335,6 +397,24 @@ void test_forwarding(Bench &bench) {
   bench.send(2, line_frame(udp_frame(station_mac(refusing, 1), station_mac(2, 1), 65, next_payload_id++)));
   bench.drain(DRAIN_LIMIT);
   bench.write(reg::port(refusing, reg::PORT_MAX_CELLS), 65536);
+
+  // headroom bounds both rules: with two cells left for the pool a three-cell copy is refused, reserve or not
+  bench.write(reg::HEADROOM_CELLS, TOTAL_CELLS - 2);
+  bench.send(2, line_frame(udp_frame(station_mac(refusing, 1), station_mac(2, 1), 64, next_payload_id++)));
+  bench.run(60);
+  bench.send(2, line_frame(udp_frame(station_mac(refusing, 1), station_mac(2, 1), 65, next_payload_id++)));
+  bench.run(60);
+  bench.send(2, line_frame(udp_frame(station_mac(refusing, 1), station_mac(2, 1), 65, next_payload_id++,
+                                     {VlanTag{TPID_CTAG, 5, 0, 1}})));
+  bench.drain(DRAIN_LIMIT);
+  bench.write(reg::HEADROOM_CELLS, 4096);
+
+  // with a period of zero, a station last hit many sweeps' time ago is still held
+  const uint64_t unaged = station_mac(NUM_PORTS - 1, 1);
+  if (bench.cycle < bench.sent[unicast_ids.back()].end_cycle + 3 * MAC_SETS)
+    bench.error("aging: too little time since the last hit to tell a period of zero");
+  if (bench.table(TABLE_MAC, OP_LOOKUP, 0, mac_key(unaged, 1)).status != STATUS_DONE)
+    bench.error("aging: entry removed with a period of zero");
 
   // aging with a short period: present within one period, gone after two
   const uint32_t period = 16;
@@ -371,6 +451,8 @@ void test_vlan(Bench &bench) {
   bench.write(reg::port(3, reg::PORT_CTRL), 0x207 | 2 << ctrl::ACCEPT_SHIFT);
   bench.write(reg::port(1, reg::PORT_CTRL), 0x207 | ctrl::INGRESS_FILTER);
   bench.write(reg::port(2, reg::PCP_CLASS), 0xFAC688 ^ (3u << 9));
+  const int any_type = NUM_PORTS == 8 ? 6 : 0;
+  bench.write(reg::port(any_type, reg::PORT_CTRL), 0x207 | 3 << ctrl::ACCEPT_SHIFT);
 
   auto tagged = [](int from, int vid, int pcp, int dei, int length) {
     return udp_frame(BROADCAST, station_mac(from, 2), length, next_payload_id++, {VlanTag{TPID_CTAG, pcp, dei, vid}});
@@ -393,6 +475,9 @@ void test_vlan(Bench &bench) {
       {1, tagged(1, 10, 7, 0, 90)},   // member of VID 10
       {4 % NUM_PORTS, tagged(4 % NUM_PORTS, 30, 4, 0, 1500)},  // tagged on every other port
       {0, tagged(0, 99, 0, 0, 90)},                            // VID without members: no destination
+      {any_type, plain(any_type, 80)},                         // acceptable types 3 admit every frame
+      {any_type, tagged(any_type, 1, 2, 0, 80)},
+      {any_type, tagged(any_type, 0, 3, 0, 80)},
   };
   for (auto &[port, data] : frames) {
     bench.send(port, line_frame(data));
@@ -456,6 +541,29 @@ void test_host(Bench &bench) {
   bench.send_host(forwarded);
   forwarded.data = udp_frame(station_mac(2), station_mac(8, 4), 700, next_payload_id++);
   bench.send_host(forwarded);
+
+  // a link-local frame from the host without a directed mask: port 8 traps nothing at reset, so no destination
+  HostTxFrame link_local_out;
+  link_local_out.data = link_local[0];
+  bench.send_host(link_local_out);
+
+  // a directed copy back to the host carries the host ingress timestamp, taken at the first word after the prefix
+  bench.write(reg::port(HOST_PORT, reg::RX_TS_OFFSET), 77);
+  HostTxFrame looped;
+  looped.directed_mask = 0x101;
+  looped.data = udp_frame(station_mac(0, 3), station_mac(8, 7), 150, next_payload_id++);
+  bench.send_host(looped);
+
+  // transfers whose tlast comes within the prefix, then a frame that must still be framed right
+  HostTxFrame cut;
+  cut.directed_mask = 0x1;
+  cut.prefix_words = 1;
+  bench.send_host(cut);
+  cut.prefix_words = 2;
+  bench.send_host(cut);
+  looped.directed_mask = 0x1;
+  looped.data = udp_frame(station_mac(0, 3), station_mac(8, 7), 90, next_payload_id++);
+  bench.send_host(looped);
 
   // length limits of the host channel
   HostTxFrame runt;
@@ -599,12 +707,17 @@ void test_runt_storm(Bench &bench) {
   start(bench);
   learn_stations(bench);
 
+  // some runts carry an error character or a bad preamble, and make no request either
   std::uniform_int_distribution<int> runt_length(20, 63);
   for (int port = 1; port < NUM_PORTS; port++) {
     for (int k = 0; k < 2500; k++) {
       int length = runt_length(bench.random);
-      bench.send(port, line_frame(raw_frame(station_mac(0), station_mac(port), length - 4, next_payload_id++), 5,
-                                  GapMode::MINIMUM));
+      GmiiFrame runt =
+          line_frame(raw_frame(station_mac(0), station_mac(port), length - 4, next_payload_id++), 5, GapMode::MINIMUM);
+      if (k % 4 == 1) runt.error_char_index = length / 2;
+      if (k % 8 == 3) runt.bad_preamble_index = k % 7;
+      if (k % 8 == 7) runt.bad_fcs = true;
+      bench.send(port, runt);
     }
   }
   std::uniform_int_distribution<int> any_length(MIN_LENGTH, 1518);
@@ -650,6 +763,43 @@ void test_link_fault(Bench &bench) {
   fault_phase(bench, 3, LOCAL_FAULT);
   if (!(bench.read(reg::IRQ_STATUS) & 0x8)) bench.error("IRQ_STATUS.3 clear after a link fault");
   fault_phase(bench, NUM_PORTS - 1, REMOTE_FAULT);
+
+  // a frame on the line when a fault begins is sent to its end, then remote fault follows
+  const int busy = 3;
+  uint64_t long_frame = bench.send(0, line_frame(unicast(0, busy, MAX_LENGTH)));
+  while (!bench.monitors[busy].in_frame()) bench.tick();
+  uint64_t sets_before = bench.monitors[busy].fault_sets;
+  bench.drivers[busy].send_ordered_set(LOCAL_FAULT, 800);
+  bench.model.set_link_fault(busy, true);
+  while (bench.monitors[busy].in_frame()) bench.tick();
+  bench.run(40);
+  if (bench.monitors[busy].fault_sets == sets_before) bench.error("no remote fault after the frame on the line");
+  bool delivered = false;
+  for (const Delivery &delivery : bench.deliveries) delivered |= delivery.expected.id == long_frame;
+  if (!delivered) bench.error("frame on the line when the fault began was not sent whole");
+  while (!bench.drivers[busy].idle()) bench.tick();
+  bench.run(128 + 64);
+  bench.model.set_link_fault(busy, false);
+
+  // the state follows the last fault ordered set: local fault, then remote fault on the same port
+  const int switched = NUM_PORTS - 1;
+  uint64_t first_sets = bench.monitors[switched].fault_sets;
+  bench.drivers[switched].send_ordered_set(LOCAL_FAULT, 240);
+  bench.drivers[switched].send_ordered_set(REMOTE_FAULT, 240);
+  bench.run(80);
+  if (bench.monitors[switched].fault_sets == first_sets)
+    bench.error("no remote fault sent while local fault is received");
+  while (bench.drivers[switched].queued_chars() > 4 * 120) bench.tick();
+  uint64_t remote_start = bench.monitors[switched].fault_sets;
+  bench.run(40);
+  if (bench.monitors[switched].fault_sets != remote_start)
+    bench.error("fault sets still sent after remote fault followed local fault");
+  if (!(bench.read(reg::port(switched, reg::PORT_STATUS)) & 1))
+    bench.error("PORT_STATUS clear while remote fault follows local fault");
+  while (!bench.drivers[switched].idle()) bench.tick();
+  bench.run(128 + 64);
+  if (bench.read(reg::port(switched, reg::PORT_STATUS)) & 1)
+    bench.error("PORT_STATUS still set 128 cycles after the last fault ordered set");
 
   // a port with TX_ENABLE clear holds its queues and sends them once enabled again
   const int held = 1;
@@ -698,6 +848,13 @@ void test_arbitration(Bench &bench) {
       int destination = port == shared_port ? shared_port + 1 : shared_port;
       bench.send(port, line_frame(unicast(port, destination, MIN_LENGTH + extra(bench.random)),
                                   MIN_RX_GAP + extra(bench.random) / 2, GapMode::MINIMUM));
+      // a runt with an error character makes no request, so it moves no pick
+      if (k % 10 == port % 10) {
+        GmiiFrame runt = line_frame(raw_frame(station_mac(destination), station_mac(port), 40, next_payload_id++),
+                                    MIN_RX_GAP, GapMode::MINIMUM);
+        runt.error_char_index = 12;
+        bench.send(port, runt);
+      }
     }
   }
   bench.host_in.valid_probability = 1.0;
@@ -764,6 +921,13 @@ void test_reset(Bench &bench) {
   if (bench.read(reg::SCRATCH) != 0x11BB33DD) bench.error("SCRATCH byte strobes");
   bench.write(reg::ID, 0);
   if (bench.read(reg::ID) != 0x4E540001) bench.error("write to ID changed it");
+
+  // the two low address bits are ignored
+  bench.write(reg::SCRATCH + 2, 0x01020304);
+  if (bench.read(reg::SCRATCH + 1) != 0x01020304) bench.error("SCRATCH at an unaligned address");
+  bench.write(reg::SCRATCH + 3, 0xF0F0F0F0, 0x2);
+  if (bench.read(reg::SCRATCH) != 0x0102F004) bench.error("SCRATCH byte strobe at an unaligned address");
+  if (bench.read(reg::ID + 3) != 0x4E540001) bench.error("ID at an unaligned address");
   bench.read(0x0044, AXI_SLVERR);
   bench.write(0x0F00, 1, 0xF, AXI_SLVERR);
   if (!(bench.read(reg::IRQ_STATUS) & 0x10)) bench.error("IRQ_STATUS.4 clear after initialization");
@@ -798,6 +962,22 @@ void test_reset(Bench &bench) {
   learn_stations(bench);
   mixed_traffic(bench, 20);
   bench.send_host(trap);
+  bench.drain(DRAIN_LIMIT);
+
+  // one high-word latch for all counters: a high word returns the latch of the last low-word read, whichever
+  // counter it belongs to (every count here is under 2^32, so the latch holds zero)
+  uint32_t low = bench.read(reg::counter(1, RX_BYTES) + 2);
+  if (low != static_cast<uint32_t>(bench.model.counter(1, RX_BYTES)))
+    bench.error("RX_BYTES low word of port 1 at an unaligned address reads " + std::to_string(low));
+  uint64_t latched = bench.model.counter(1, RX_BYTES) >> 32;
+  for (int n : {TX_FRAMES, DROP_LINK, RX_FRAMES}) {
+    for (int port : {0, NUM_PORTS - 1, HOST_PORT}) {
+      uint32_t high = bench.read(reg::counter(port, n) + 4);
+      if (high != latched)
+        bench.error("high word of port " + std::to_string(port) + " " + counter_names[n] + " after the low word of "
+                    "port 1 RX_BYTES reads " + std::to_string(high));
+    }
+  }
   finish_checks(bench);
 }
 
