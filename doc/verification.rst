@@ -117,7 +117,7 @@ Every test builds once per build and is selected by a plusarg. Each one starts f
      - Reset alone, in mid-traffic, access in the first cycle after reset
      - receive and transmit lines cut mid-frame; both host streams cut mid-frame
    * - ``top_random_init``
-     - The mixed traffic of the smoke test, at a larger count, from a second random initial state.
+     - The mixed traffic of the smoke test, at a larger count, from a second random initial state, on the Verilator build.
      - Random initial state
      - as ``top_smoke``
    * - ``top_min_regression``
@@ -128,9 +128,9 @@ Every test builds once per build and is selected by a plusarg. Each one starts f
      - The same on the maximum build (8 ports, 8,192 stream entries, 4,096 meters, history 32, 256 gate entries).
      - Maximum build
      - every unit carries traffic
-   * - ``top_sim2_smoke``
-     - A short mixed run of the default build under the team's simulator.
-     - Second simulator
+   * - ``top_verilator_smoke``
+     - A short mixed run of the default build compiled by Verilator, which the coverage step uses; every other test runs under the team's simulator.
+     - Second simulator cross-check
      - unicast; flood; multicast; host
 
 Frame sources
@@ -141,7 +141,7 @@ Frame sources
 Running
 =======
 
-``make test`` runs every test, ``make test-top_line_rate`` runs one. The first test of a build compiles it into ``build/top/<build>/`` under a lock, and the other tests of that build reuse it. A test writes its captures into ``build/top_<name>/``. A binary can be run by hand with ``+test=NAME``, ``+seed=N``, ``+out=DIR`` and ``+cases=DIR``, plus Verilator's ``+verilator+seed+N`` and ``+verilator+rand+reset+2``.
+``make test`` runs every test, ``make test-top_line_rate`` runs one. The first test of a build compiles it into ``build/top/<simulator>/<build>/`` under a lock, and the other tests of that build reuse it. A test writes its captures into ``build/top_<name>/``. A binary can be run by hand with ``+test=NAME``, ``+seed=N``, ``+out=DIR`` and ``+cases=DIR``, plus Verilator's ``+verilator+seed+N`` and ``+verilator+rand+reset+2``.
 
 Limits
 ======

@@ -1,4 +1,4 @@
-TOP_BUILD = $(TEST_BUILD)/top
+TOP_BUILD = $(TEST_BUILD)/top/$(SIM)
 TOP_CONFIGS = default min max
 TOP_JOBS ?= $(shell nproc)
 
@@ -11,7 +11,7 @@ TOP_DEPENDS = $(TOP_SOURCES) $(wildcard dv/harness/*.h dv/harness/*.sv dv/model/
 TOP_OPT_default ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 TOP_OPT_min ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 TOP_OPT_max ?= $(TOP_OPT_min)
-TOP_OPT_sim2 ?= $(TOP_OPT_min)
+TOP_OPT_check ?= $(TOP_OPT_min)
 TOP_CFLAGS = -std=c++17 $(addprefix -I,$(abspath dv/harness dv/model dv/top dv/tests/cases/top))
 TOP_FLAGS = --cc --exe --build --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique --top-module tb_nt_bridge -o Vtb_nt_bridge \
@@ -33,8 +33,10 @@ $$(TOP_BUILD)/$(1)/Vtb_nt_bridge: $$(TOP_DEPENDS)
 top-build-$(1): $$(TOP_BUILD)/$(1)/Vtb_nt_bridge
 endef
 
-$(foreach c,$(TOP_CONFIGS),$(eval $(call top_build_rule,$(c),$(c),verilator)))
-$(eval $(call top_build_rule,sim2,default,$(SIM2_VERILATE)))
+$(foreach c,$(TOP_CONFIGS),$(eval $(call top_build_rule,$(c),$(c),$(sim_compiler_$(SIM)))))
+
+# the default build under Verilator as well, which the coverage step needs
+$(eval $(call top_build_rule,check,default,verilator))
 
 # builds are shared by the tests of one build, so a lock keeps parallel tests from compiling twice
 top_lock = mkdir -p $(TOP_BUILD) && flock $(TOP_BUILD)/$(1).lock $(MAKE) --no-print-directory top-build-$(1)
@@ -62,10 +64,10 @@ $(eval $(call top_test,link_fault,default,link_fault,19,2400))
 $(eval $(call top_test,priority,default,priority,20,2400))
 $(eval $(call top_test,arbitration,default,arbitration,23,2400))
 $(eval $(call top_test,reset,default,reset,18,2400))
-$(eval $(call top_test,random_init,default,random_init,1234567,2400))
+$(eval $(call top_test,random_init,check,random_init,1234567,2400))
 $(eval $(call top_test,min_regression,min,regression,21,2400))
 $(eval $(call top_test,max_regression,max,regression,22,2400))
-$(eval $(call top_test,sim2_smoke,sim2,smoke,31,1800))
+$(eval $(call top_test,verilator_smoke,check,smoke,31,1800))
 
 # rewrite the scapy frame sets under dv/tests/cases/top
 TOP_VENV = $(TOP_BUILD)/venv
