@@ -22,7 +22,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - A multicast to ports 1, 2 and the host with the host copy refused carried a destination count of three with two readers, so no cell was freed. Queue counts charged on every destination but credited only by the reader that freed the cell leaked. A queue behind a closed gate overran the port's descriptors.
      - high
      - The destination count is the number of copies enqueued. Each reader credits its own queue and port count; pool and bank counts fall at the real free. Admission also needs a free descriptor.
-     - buffer unit test (partial multicast admission, counts back to zero, descriptor exhaustion)
+     - ``buffer`` and ``buffer4`` (flood scenario: partial multicast admission, descriptor exhaustion, every count back to zero)
    * - R3
      - With one key a slot, inserting 2,200 IP streams into the 4,096-entry table fails near 2,060 and fills the stash.
      - high
@@ -32,32 +32,32 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - The stream gate state is taken at the frame's last-byte time but read 14 or more cycles later, and some requests could wait without bound, so entries of 25 ns cannot be answered from a three-state record.
      - high
      - Every request has a bounded arbitration wait, the look-back is at most 32 cycles, a stream gate entry lasts at least 32 cycles (a shorter list is refused), and gate lists sit in eight banks.
-     - classification unit test (arbitration wait bound); gate part not yet covered
+     - ``classify`` (arbitration wait bound asserted at 32 cycles); the gate part is not yet covered
    * - R5
      - In the four-port build a clear of 16,384 cycles leaves half of the 32,768 read counts of a bank stale, and a stale count later frees a multicast cell early and again.
      - high
      - Initialization lasts as long as the deepest cleared RAM, stated for each build.
-     - egress unit test (count clear), top-level reset test on the four-port build
+     - ``egress_4p`` (count clear of 32,768 entries, reset under traffic) and ``buffer4`` (reset in mid-traffic with multicast); a reset under multicast followed by traffic to every cell is not yet run
    * - R6
      - Two-cell frames alternating between a congested port and another port, with fixed bank rotation, put every frame of the congested port in two banks, which run out while the pool has room, and an unrelated stream loses frames.
      - high
      - The first cell of each frame comes from the bank with the most free cells, and the headroom covers the worst bank imbalance.
-     - buffer unit test (bank imbalance case)
+     - ``buffer`` and ``buffer4`` (imbalance scenario, conforming stream loses nothing)
    * - R7
      - With cell k linked to cell k + 1 a reader has one read in flight and fetches a cell every three cycles or more against a drain of one every four, and express-first arbitration served a transmitting preemptable reader last.
      - high
      - Per-bank chains (cell k links to cell k + banks), each bank's first cell in the descriptor, up to one read in flight a bank, arbitration by urgency.
-     - egress unit test (reader worst case, eight and four ports)
+     - ``egress`` and ``egress_4p`` (worst case swept over start offsets, no underrun)
    * - R8
      - The stages summed to 47 cycles from the last byte, and an express frame flooded to seven idle ports left at about 54.
      - high
      - First cells issued together, one bank read serving every reader of the same cell, and a budget of 44 cycles.
-     - top-level latency test (unicast and flooded, eight frames ending together)
+     - ``top_latency`` (unicast, flooded, eight frames ending together: 34 to 41 cycles)
    * - R9
      - Runts of 8 bytes with a 12-byte gap on seven ports give two requests a cycle and starve conforming frames.
      - high
      - No cell before 64 bytes; runts are discarded and counted inside their channel, so every request carries 64 bytes or more.
-     - top-level runt storm test; MAC unit test (runts)
+     - ``top_runt_storm``; ``mac_port`` (runts); ``ingress`` (no request under 64 bytes)
    * - R10
      - At 100 Mb/s a 400,000-cycle window carries 12,800 bytes, so one 1,000-byte frame is 8% of it and no design meets 0.5% counting green bytes alone.
      - high
@@ -67,14 +67,14 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - An incremental update of a zero IPv4 UDP checksum gives a wrong non-zero value, and the IPv6 checksum field passes before the correction field.
      - high
      - The checksum is left alone and the two octets after the PTP message compensate; a zero IPv4 checksum stays zero; without the octets IPv4 gets a zero checksum and IPv6 is forwarded without correction and counted.
-     - not yet covered (the transparent clock is not built); the parser unit test covers the trailing-octet detection
+     - not yet covered (the transparent clock is not built); ``parser`` covers the trailing-octet detection
    * - R12
      - Learning in maintenance slots let two frames from one new source insert it twice; frames toward a briefly unready host were dropped; a software delete during an insert could be undone.
      - medium
      - Learning is inline with a set hazard check; the host queues hold frames; table commands run one at a time in order.
-     - classification unit test (back-to-back new source on two ports, delete during a command); top-level host test (back-pressure)
+     - ``classify`` (back-to-back new source on two ports, delete during a command); ``top_forwarding`` (learn skip two and three slots apart); ``top_host`` (host back-pressure)
    * - S1
      - Copies of sequence number 100 arrive on ports 0 and 1; the first has a bad FCS. Receive errors were applied only in the decision stage, after the recovery update, so 100 was marked as passed, the bad copy was dropped and the good copy was then discarded as a duplicate. A copy marked red by the meter did the same, and bad frames took meter tokens and taught false source addresses.
      - high
      - Earlier discards travel down the pipeline with the frame, and a discarded frame updates no learning, meter or recovery state. Recovery is placed after the meter's verdict.
-     - classification unit test (discarded frames never learn); meter and recovery part not yet covered
+     - ``classify`` (discarded frames never learn); the meter and recovery part is not yet covered

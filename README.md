@@ -13,7 +13,24 @@ Nocera-TSN is an eight-port 25GbE time-sensitive bridge for 5G fronthaul, delive
 
 ## Features
 
-See doc/known_issues.rst for what is not built yet.
+- Eight 25GMII ports (64-bit data, 8-bit control), start in lane 0 or 4, preamble and FCS checks, runt, oversize and code-error handling, deficit idle count on transmit, link fault signalling, ingress and egress timestamps.
+- PTP time base of 48-bit seconds, 32-bit nanoseconds and a 32-bit fraction, with rate trim, set and atomic adjustment.
+- Parsing of C- and S-tags, the R-TAG, IPv4 with options, IPv6 with extension headers, UDP, eCPRI and PTP.
+- A classification pipeline that takes one frame a cycle with a fixed latency of 16 cycles and deterministic arbitration, a 4,096-entry VLAN table, and an 8,192-entry MAC table with inline learning, aging, static and multicast entries.
+- A 2 MiB shared buffer of 32-byte cells in per-bank chains, with per-bank free lists, multicast read counts and per-port, per-class and pool thresholds.
+- Eight traffic classes a port under strict priority, prefetching buffer readers, VLAN push, pop and rewrite.
+- A host port on AXI4-Stream with a prefix header both ways and a transmit timestamp FIFO, an AXI4-Lite register file, 64-bit counters in SRAM and one interrupt.
+
+Stream identification, filters and gates, flow meters, frame replication and elimination, the MAC merge sublayer, the time-aware shaper and the transparent clock are not built yet. doc/known_issues.rst lists them with every known weakness.
+
+## Measured results
+
+| Target | Requirement | Measured | Make target |
+| --- | --- | --- | --- |
+| Line rate, 64 to 2,000 bytes, all eight ports | no loss, no underrun, gaps of 12 bytes on average | no loss, no underrun; 1,777 gaps averaging 11.93 bytes, none outside 9 to 15 | `make test-top_line_rate` |
+| Line rate, random mix | as above | no loss, no underrun; 1,115 gaps averaging 11.98 bytes | `make test-top_line_rate` |
+| Express 64-byte latency, idle egress | at most 48 cycles from the last byte in | 34 cycles alone, 34 to 41 with eight frames ending in one cycle | `make test-top_latency` |
+| Maximum build line-rate burst | gaps of 9 to 15 bytes | 291 gaps, none outside 9 to 15 | `make test-top_max_regression` |
 
 ## Documents
 
@@ -23,8 +40,9 @@ See doc/known_issues.rst for what is not built yet.
 | doc/microarchitecture.rst | units and the interfaces between them |
 | doc/verification.rst | test plan |
 | doc/design_review.rst | review cases and the tests that cover them |
-| doc/known_issues.rst | features not built, missed targets, failing tests |
+| doc/known_issues.rst | features not built and known weaknesses |
 | include/nt_regs.h | register header for software |
+| model/README.rst | protocol models run by `make model` |
 
 ## Build and test
 
@@ -34,4 +52,4 @@ The test command is:
 make lint test elab mutants
 ```
 
-`.ci/run` installs the packages it needs and runs that command. Which tool runs each step, and the tool versions, are in tools/README.rst.
+`.ci/run` installs the packages it needs (tshark, zlib and scapy) and runs that command. `make test SIM=verilator` runs the tests under Verilator instead of the default simulator, and `make model` runs the protocol models outside CI. Which tool runs each step, and the tool versions, are in tools/README.rst.
