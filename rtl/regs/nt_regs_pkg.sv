@@ -121,25 +121,14 @@ package nt_regs_pkg;
   };
 
   // the host port traps nothing back to the host at reset
-  localparam port_cfg_t HOST_CFG_RESET = '{
-      rx_enable: 1'b1,
-      tx_enable: 1'b1,
-      learn_enable: 1'b1,
-      ingress_filter: 1'b0,
-      accept_types: ACCEPT_ALL,
-      pvid: vid_t'(1),
-      default_pcp: 3'd0,
-      max_frame: LEN_W'(DEFAULT_MAX_FRAME),
-      rx_ts_offset: 32'd0,
-      tx_ts_offset: 32'd0,
-      pcp_to_class: {3'd7, 3'd6, 3'd5, 3'd4, 3'd3, 3'd2, 3'd1, 3'd0},
-      trap_ptp: 1'b0,
-      trap_link_local: 1'b0,
-      preemptable_classes: '0,
-      port_max_cells: CELLS_ALL,
-      class_min_cells: '0,
-      class_max_cells: {NUM_CLASSES{CELLS_ALL}}
-  };
+  function automatic port_cfg_t host_cfg_reset();
+    port_cfg_t value;
+    value = PORT_CFG_RESET;
+    value.trap_link_local = 1'b0;
+    return value;
+  endfunction
+
+  localparam port_cfg_t HOST_CFG_RESET = host_cfg_reset();
 
   function automatic reg_data_t merge_strobe(reg_data_t current, reg_data_t data, reg_strb_t strb);
     reg_data_t merged;
