@@ -25,7 +25,7 @@ CHECK = dv/scripts/check
 TESTS :=
 include $(sort $(wildcard dv/unit/*/test.mk)) $(wildcard dv/top/test.mk)
 
-.PHONY: help lint elab test mutants model clean
+.PHONY: help lint elab test mutants mutant-proofs model clean
 
 help:
 	@echo "make lint      Verilator and slang on the default, min and max builds"
@@ -33,6 +33,7 @@ help:
 	@echo "make test      every registered test (TESTS=name.. for a subset)"
 	@echo "make test-NAME one test, built in build/NAME/"
 	@echo "make mutants   mutation runs of the enabled units"
+	@echo "make mutant-proofs  equivalence proofs of surviving mutants (not part of CI)"
 	@echo "make model     Murphi models (not part of CI)"
 
 lint: $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b))
@@ -56,6 +57,9 @@ test:
 
 mutants:
 	@dv/scripts/mutants_run
+
+mutant-proofs:
+	@dv/scripts/mutants_prove
 
 model:
 	@$(MAKE) --no-print-directory -C model
