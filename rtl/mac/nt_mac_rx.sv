@@ -85,7 +85,7 @@ module nt_mac_rx
   logic      [ BEAT_COUNT_W-1:0] beat_count;
   logic      [             31:0] crc;
   logic      [             31:0] crc_full;
-  logic      [             31:0] crc_tail            [1:8];
+  logic      [             31:0] crc_tail;
   logic                          next_ends_short;
   logic                          tail_in_held;
   logic      [             63:0] tail_word;
@@ -314,24 +314,14 @@ module nt_mac_rx
       .crc_out(crc_full)
   );
 
-  for (genvar bytes = 1; bytes <= 8; bytes++) begin : g_crc_tail
-    nt_crc32 #(
-        .BYTES(bytes)
-    ) u_crc_tail (
-        .crc_in (crc),
-        .data   (tail_word[8*bytes-1:0]),
-        .crc_out(crc_tail[bytes])
-    );
-  end
+  nt_crc32_tail u_crc_tail (
+      .crc_in (crc),
+      .data   (tail_word),
+      .bytes  (tail_bytes),
+      .crc_out(crc_tail)
+  );
 
-  always_comb begin
-    fcs_ok = 1'b0;
-    for (int bytes = 1; bytes <= 8; bytes++) begin
-      if (tail_bytes == 4'(bytes)) begin
-        fcs_ok = ~crc_tail[bytes] == dec_fcs_q;
-      end
-    end
-  end
+  assign fcs_ok = tail_bytes inside {[4'd1 : 4'd8]} && ~crc_tail == dec_fcs_q;
 
   // beat assembly
   always_comb begin

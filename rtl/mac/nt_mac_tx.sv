@@ -82,7 +82,8 @@ module nt_mac_tx
   logic       [           31:0] slot1_fcs;
 
   logic       [           31:0] crc;
-  logic       [           31:0] crc_tail        [            1:8];
+  logic       [           31:0] crc_full;
+  logic       [           31:0] crc_last;
   logic       [           31:0] fcs;
 
   logic       [          127:0] tail_data;
@@ -303,24 +304,22 @@ module nt_mac_tx
   end
 
   // slot 1, FCS
-  for (genvar bytes = 1; bytes <= 8; bytes++) begin : g_crc
-    nt_crc32 #(
-        .BYTES(bytes)
-    ) u_crc (
-        .crc_in (crc),
-        .data   (slot0_data[8*bytes-1:0]),
-        .crc_out(crc_tail[bytes])
-    );
-  end
+  nt_crc32 #(
+      .BYTES(8)
+  ) u_crc_full (
+      .crc_in (crc),
+      .data   (slot0_data),
+      .crc_out(crc_full)
+  );
 
-  always_comb begin
-    fcs = ~crc_tail[8];
-    for (int bytes = 1; bytes < 8; bytes++) begin
-      if (slot0_bytes == 4'(bytes)) begin
-        fcs = ~crc_tail[bytes];
-      end
-    end
-  end
+  nt_crc32_tail u_crc_tail (
+      .crc_in (crc),
+      .data   (slot0_data),
+      .bytes  (slot0_bytes),
+      .crc_out(crc_last)
+  );
+
+  assign fcs = ~crc_last;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -328,7 +327,7 @@ module nt_mac_tx
     end else if (slot0_kind == SLOT_PREAMBLE) begin
       crc <= '1;
     end else if (slot0_kind == SLOT_DATA && !slot0_last) begin
-      crc <= crc_tail[8];
+      crc <= crc_full;
     end
   end
 
