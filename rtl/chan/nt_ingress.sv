@@ -42,6 +42,7 @@ module nt_ingress
     logic parse_valid;
     parse_t parse;
     ptp_time_t sop_ts;
+    elapsed_t sop_elapsed;
     host_hdr_t sop_host;
     rx_status_t eop_status;
     ingress_req_t entry;
@@ -67,6 +68,7 @@ module nt_ingress
     always_ff @(posedge clk) begin
       if (rx.valid[c] && rx.sop[c]) begin
         sop_ts   <= rx.ts[c];
+        sop_elapsed <= rx.elapsed[c];
         sop_host <= rx.host[c];
       end
       if (rx.valid[c] && rx.eop[c]) begin
@@ -83,6 +85,7 @@ module nt_ingress
       entry.status = eop_status;
       entry.frame = wr_done.frame[c];
       entry.ts = sop_ts;
+      entry.elapsed = sop_elapsed;
       entry.host = sop_host;
       entry.parse = parse;
     end

@@ -347,6 +347,7 @@ module nt_egress
     logic      [        LEN_W-1:0] frame_length;
     logic      [       PORT_W-1:0] frame_src_port;
     ptp_time_t                     frame_ts;
+    elapsed_t                      frame_elapsed;
     edit_t                         frame_edit;
     logic                          start_ok;
     logic      [ WORD_INDEX_W-1:0] word_index;
@@ -396,6 +397,7 @@ module nt_egress
         .frame_length   (frame_length),
         .frame_src_port (frame_src_port),
         .frame_ts       (frame_ts),
+        .frame_elapsed  (frame_elapsed),
         .frame_edit     (frame_edit),
         .start_ok       (start_ok),
         .word_index     (word_index),
@@ -420,6 +422,7 @@ module nt_egress
         .frame_length   (frame_length),
         .frame_src_port (frame_src_port),
         .frame_ts       (frame_ts),
+        .frame_elapsed  (frame_elapsed),
         .frame_edit     (frame_edit),
         .start_ok       (start_ok),
         .word_index     (word_index),

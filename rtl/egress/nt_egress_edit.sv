@@ -13,6 +13,7 @@ module nt_egress_edit
     input  logic      [        LEN_W-1:0] frame_length,
     input  logic      [       PORT_W-1:0] frame_src_port,
     input  ptp_time_t                     frame_ts,
+    input  elapsed_t                      frame_elapsed,
     input  edit_t                         frame_edit,
     input  logic                          start_ok,
     output logic      [ WORD_INDEX_W-1:0] word_index,
@@ -151,6 +152,7 @@ module nt_egress_edit
           src_port: frame_src_port,
           length: edited_length,
           ingress_ts: frame_ts,
+          ingress_elapsed: frame_elapsed,
           edit: edit
       };
     end

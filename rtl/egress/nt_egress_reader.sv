@@ -43,6 +43,7 @@ module nt_egress_reader
     output logic      [        LEN_W-1:0] frame_length,
     output logic      [       PORT_W-1:0] frame_src_port,
     output ptp_time_t                     frame_ts,
+    output elapsed_t                      frame_elapsed,
     output edit_t                         frame_edit,
     output logic                          start_ok,
     input  logic      [ WORD_INDEX_W-1:0] word_index,
@@ -252,6 +253,7 @@ module nt_egress_reader
   assign frame_length = frame_entry[0].desc.length;
   assign frame_src_port = frame_entry[0].desc.src_port;
   assign frame_ts = frame_entry[0].desc.ts;
+  assign frame_elapsed = frame_entry[0].desc.elapsed;
   assign frame_edit = frame_entry[0].desc.edit;
 
   always_ff @(posedge clk) begin

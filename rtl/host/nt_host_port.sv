@@ -43,6 +43,7 @@ module nt_host_port
     logic        eop;
     rx_status_t  status;
     ptp_time_t   ts;
+    elapsed_t    elapsed;
     host_hdr_t   host;
   } rx_stage_t;
 
@@ -104,6 +105,7 @@ module nt_host_port
     stage_in = '0;
     stage_in.host = prefix_host;
     stage_in.ts = time_in.now;
+    stage_in.elapsed = time_in.elapsed;
     stage_in.data = s_axis_tdata;
     stage_in.keep = s_axis_tkeep;
     stage_in.sop = first_word;
@@ -225,6 +227,7 @@ module nt_host_port
   assign rx.eop = rx_out_valid && rx_out.eop;
   assign rx.status = rx_out.status;
   assign rx.ts = rx_out.ts;
+  assign rx.elapsed = rx_out.elapsed;
   assign rx.host = rx_out.host;
 
   // bridge to host

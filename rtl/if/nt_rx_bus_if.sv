@@ -10,9 +10,10 @@ interface nt_rx_bus_if #(
   logic       [N-1:0]       eop;
   rx_status_t [N-1:0]       status;
   ptp_time_t  [N-1:0]       ts;
+  elapsed_t   [N-1:0]       elapsed;
   host_hdr_t  [N-1:0]       host;
 
-  modport source(output valid, data, keep, sop, eop, status, ts, host);
-  modport sink(input valid, data, keep, sop, eop, status, ts, host);
-  modport monitor(input valid, data, keep, sop, eop, status, ts, host);
+  modport source(output valid, data, keep, sop, eop, status, ts, elapsed, host);
+  modport sink(input valid, data, keep, sop, eop, status, ts, elapsed, host);
+  modport monitor(input valid, data, keep, sop, eop, status, ts, elapsed, host);
 endinterface

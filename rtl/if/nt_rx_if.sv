@@ -8,9 +8,10 @@ interface nt_rx_if;
   logic                 eop;
   rx_status_t           status;
   ptp_time_t            ts;
+  elapsed_t             elapsed;
   host_hdr_t            host;
 
-  modport source(output valid, data, keep, sop, eop, status, ts, host);
-  modport sink(input valid, data, keep, sop, eop, status, ts, host);
-  modport monitor(input valid, data, keep, sop, eop, status, ts, host);
+  modport source(output valid, data, keep, sop, eop, status, ts, elapsed, host);
+  modport sink(input valid, data, keep, sop, eop, status, ts, elapsed, host);
+  modport monitor(input valid, data, keep, sop, eop, status, ts, elapsed, host);
 endinterface

@@ -6,7 +6,10 @@ interface nt_time_if;
   logic      jump;
   // nanoseconds from this cycle's time to the next one's unless a set or adjustment intervenes
   logic [8:0] step_ns;
+  // elapsed count of this cycle, and of the cycle ELAPSED_LEAD cycles later
+  elapsed_t  elapsed;
+  elapsed_t  elapsed_ahead;
 
-  modport source(output now, jump, step_ns);
-  modport sink(input now, jump, step_ns);
+  modport source(output now, jump, step_ns, elapsed, elapsed_ahead);
+  modport sink(input now, jump, step_ns, elapsed, elapsed_ahead);
 endinterface

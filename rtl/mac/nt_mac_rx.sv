@@ -11,6 +11,7 @@ module nt_mac_rx
     input  logic           [     63:0] gmii_rxd,
     input  logic           [      7:0] gmii_rxc,
     input  ptp_time_t                  stamp_time,
+    input  elapsed_t                   stamp_elapsed,
     input  logic                       rx_enable,
     input  logic           [LEN_W-1:0] max_frame,
     input  logic                       merge_enable,
@@ -541,6 +542,7 @@ module nt_mac_rx
   always_ff @(posedge clk) begin
     if (stamp_pending) begin
       rx.ts <= stamp_time;
+      rx.elapsed <= stamp_elapsed;
     end
   end
 

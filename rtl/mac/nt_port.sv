@@ -35,6 +35,7 @@ module nt_port
 );
 
   ptp_time_t             rx_stamp_time;
+  elapsed_t              rx_stamp_elapsed;
   ptp_time_t             tx_stamp_time;
   logic                  local_fault;
   logic                  remote_fault;
@@ -152,6 +153,8 @@ module nt_port
       .stamp_time(tx_stamp_time)
   );
 
+  assign rx_stamp_elapsed = time_in.elapsed;
+
   // receive
   nt_mm_rx u_mm_rx (
       .clk             (clk),
@@ -172,6 +175,7 @@ module nt_port
       .gmii_rxd    (gmii_rxd),
       .gmii_rxc    (gmii_rxc),
       .stamp_time  (rx_stamp_time),
+      .stamp_elapsed(rx_stamp_elapsed),
       .rx_enable   (cfg.rx_enable),
       .max_frame   (cfg.max_frame),
       .merge_enable(preempt_enable),
@@ -190,6 +194,7 @@ module nt_port
       .gmii_rxd    (gmii_rxd),
       .gmii_rxc    (gmii_rxc),
       .stamp_time  (rx_stamp_time),
+      .stamp_elapsed(rx_stamp_elapsed),
       .rx_enable   (cfg.rx_enable),
       .max_frame   (cfg.max_frame),
       .merge_enable(preempt_enable),

@@ -158,6 +158,7 @@ module nt_classify
     s1.rec.frame <= pick_req.frame;
     s1.rec.length <= pick_req.status.length;
     s1.rec.ts <= pick_req.ts;
+    s1.rec.elapsed <= pick_req.elapsed;
     s1.rec.host <= pick_req.host;
     s1.rec.rx_error <= pick_req.status.err != RX_OK;
     s1.rec.nobuf <= pick_req.frame.nobuf;

@@ -97,6 +97,7 @@ package nt_classify_pkg;
     frame_t               frame;
     logic [LEN_W-1:0]     length;
     ptp_time_t            ts;
+    elapsed_t             elapsed;
     host_hdr_t            host;
     logic                 rx_error;
     logic                 nobuf;

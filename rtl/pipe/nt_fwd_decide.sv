@@ -150,6 +150,7 @@ module nt_fwd_decide
     out_decision.desc.copies <= '0;
     out_decision.desc.src_port <= in_rec.port;
     out_decision.desc.ts <= in_rec.ts;
+    out_decision.desc.elapsed <= in_rec.elapsed;
     out_decision.desc.edit <= edit;
   end
 

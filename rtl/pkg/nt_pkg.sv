@@ -71,6 +71,15 @@ package nt_pkg;
     logic [31:0] ns;
   } ptp_time_t;
 
+  // elapsed nanoseconds at the trimmed rate, which time sets and adjustments never change
+  typedef struct packed {
+    logic [31:0] ns;
+    logic [15:0] frac;
+  } elapsed_t;
+
+  // cycles from a transmit MAC's start decision to its start character on the line
+  localparam int ELAPSED_LEAD = 4;
+
   typedef enum logic [2:0] {
     RX_OK        = 3'd0,
     RX_FCS       = 3'd1,
@@ -158,6 +167,7 @@ package nt_pkg;
     rx_status_t           status;
     frame_t               frame;
     ptp_time_t            ts;
+    elapsed_t             elapsed;
     host_hdr_t            host;
     parse_t               parse;
   } ingress_req_t;
@@ -233,6 +243,7 @@ package nt_pkg;
     logic [3:0]       copies;
     logic [PORT_W-1:0] src_port;
     ptp_time_t        ts;
+    elapsed_t         elapsed;
     edit_t            edit;
   } desc_t;
 
@@ -240,6 +251,7 @@ package nt_pkg;
     logic [PORT_W-1:0] src_port;
     logic [LEN_W-1:0]  length;
     ptp_time_t         ingress_ts;
+    elapsed_t          ingress_elapsed;
     edit_t             edit;
   } tx_meta_t;
 

@@ -99,6 +99,8 @@ module nt_time_base
   assign ctl.now.ns = nanoseconds;
   assign time_out.now.sec = seconds;
   assign time_out.now.ns = nanoseconds;
+  assign time_out.elapsed = '0;
+  assign time_out.elapsed_ahead = '0;
   assign time_out.step_ns = {1'b0, inc_ns} + {8'd0, frac_carry};
 
 endmodule

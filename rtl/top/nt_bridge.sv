@@ -331,6 +331,7 @@ module nt_bridge
     assign rx_bus.eop[c] = rx_channel[c].eop;
     assign rx_bus.status[c] = rx_channel[c].status;
     assign rx_bus.ts[c] = rx_channel[c].ts;
+    assign rx_bus.elapsed[c] = rx_channel[c].elapsed;
     assign rx_bus.host[c] = rx_channel[c].host;
 
     assign tx_channel[c].valid = tx_bus.valid[c];
