@@ -1,5 +1,7 @@
 rtl/check/nt_common_bind.sv
 rtl/check/nt_fifo_check.sv
+rtl/check/nt_reg_bus_ack_check.sv
+rtl/check/nt_reg_bus_bind.sv
 rtl/check/nt_classify_arb_check.sv
 rtl/check/nt_classify_fdb_check.sv
 rtl/check/nt_classify_check.sv

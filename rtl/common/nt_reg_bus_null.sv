@@ -9,18 +9,15 @@ module nt_reg_bus_null (
 
   assign unused_fields = ^{bus.wr_addr, bus.wr_data, bus.wr_strb, bus.rd_addr};
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      bus.wr_ack <= 1'b0;
-      bus.rd_ack <= 1'b0;
-    end else begin
-      bus.wr_ack <= bus.wr_valid;
-      bus.rd_ack <= bus.rd_valid;
-    end
-  end
-
-  assign bus.wr_err  = 1'b1;
-  assign bus.rd_err  = 1'b1;
-  assign bus.rd_data = '0;
+  nt_reg_bus_ack u_ack (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .bus      (bus),
+      .wr_mapped(1'b0),
+      .wr_hold  (1'b0),
+      .wr_done  (1'b0),
+      .rd_mapped(1'b0),
+      .rd_value ('0)
+  );
 
 endmodule

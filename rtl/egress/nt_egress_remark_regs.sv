@@ -69,25 +69,16 @@ module nt_egress_remark_regs
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      bus.wr_ack <= 1'b0;
-      bus.rd_ack <= 1'b0;
-    end else begin
-      bus.wr_ack <= bus.wr_valid;
-      bus.rd_ack <= bus.rd_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (bus.wr_valid) begin
-      bus.wr_err <= !wr_mapped;
-    end
-    if (bus.rd_valid) begin
-      bus.rd_err  <= !rd_mapped;
-      bus.rd_data <= rd_mapped ? rd_value : '0;
-    end
-  end
+  nt_reg_bus_ack u_ack (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .bus      (bus),
+      .wr_mapped(wr_mapped),
+      .wr_hold  (1'b0),
+      .wr_done  (1'b0),
+      .rd_mapped(rd_mapped),
+      .rd_value (rd_value)
+  );
 
   always_comb begin
     remark = '0;

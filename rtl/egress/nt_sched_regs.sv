@@ -209,32 +209,25 @@ module nt_sched_regs
   end
 
   // bus answers
-  logic [3:0] rd_port;
-  port_offset_t rd_offset;
+  logic         [3:0] rd_port;
+  port_offset_t       rd_offset;
+  logic               rd_mapped;
+  reg_data_t          rd_value;
 
   assign rd_port   = bus.rd_addr[11:8];
   assign rd_offset = {bus.rd_addr[7:2], 2'b00};
+  assign rd_mapped = port_mapped(rd_port) && offset_mapped(rd_offset);
+  assign rd_value  = port_mapped(rd_port) ? current_value(int'(rd_port), rd_offset) : '0;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      bus.wr_ack  <= 1'b0;
-      bus.wr_err  <= 1'b0;
-      bus.rd_ack  <= 1'b0;
-      bus.rd_err  <= 1'b0;
-      bus.rd_data <= '0;
-    end else begin
-      bus.wr_ack <= bus.wr_valid;
-      bus.wr_err <= bus.wr_valid && !wr_hit;
-      bus.rd_ack <= bus.rd_valid;
-      bus.rd_err <= bus.rd_valid && !(port_mapped(rd_port) && offset_mapped(rd_offset));
-      bus.rd_data <= (bus.rd_valid && port_mapped(
-          rd_port
-      ) && offset_mapped(
-          rd_offset
-      )) ? current_value(
-          int'(rd_port), rd_offset
-      ) : '0;
-    end
-  end
+  nt_reg_bus_ack u_ack (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .bus      (bus),
+      .wr_mapped(wr_hit),
+      .wr_hold  (1'b0),
+      .wr_done  (1'b0),
+      .rd_mapped(rd_mapped),
+      .rd_value (rd_value)
+  );
 
 endmodule

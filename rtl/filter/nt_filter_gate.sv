@@ -107,25 +107,21 @@ module nt_filter_gate
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       no_match_drop <= '0;
-      bus.wr_ack <= 1'b0;
-      bus.wr_err <= 1'b0;
-      bus.rd_ack <= 1'b0;
-      bus.rd_err <= 1'b0;
-      bus.rd_data <= '0;
-    end else begin
-      bus.wr_ack <= bus.wr_valid;
-      bus.wr_err <= bus.wr_valid && !reg_mapped_write;
-      bus.rd_ack <= bus.rd_valid;
-      bus.rd_err <= bus.rd_valid && !reg_mapped_read;
-      bus.rd_data <= '0;
-      if (bus.wr_valid && reg_mapped_write && bus.wr_strb[0]) begin
-        no_match_drop[bus.wr_addr[5:2]] <= bus.wr_data[0];
-      end
-      if (bus.rd_valid && reg_mapped_read) begin
-        bus.rd_data <= {31'b0, no_match_drop[bus.rd_addr[5:2]]};
-      end
+    end else if (bus.wr_valid && reg_mapped_write && bus.wr_strb[0]) begin
+      no_match_drop[bus.wr_addr[5:2]] <= bus.wr_data[0];
     end
   end
+
+  nt_reg_bus_ack u_ack (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .bus      (bus),
+      .wr_mapped(reg_mapped_write),
+      .wr_hold  (1'b0),
+      .wr_done  (1'b0),
+      .rd_mapped(reg_mapped_read),
+      .rd_value ({31'b0, no_match_drop[bus.rd_addr[5:2]]})
+  );
 
   // table commands
   assign filter_cmd = op.kind == MAINT_UNIT_CMD && op.table_id == TBL_FILTER;

@@ -75,15 +75,12 @@ module nt_frer
   logic [FRER_W-1:0] latent_index;
   logic              latent_event;
   logic [FRER_W-1:0] latent_event_index;
+  logic [      31:0] rd_value;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      bus.wr_ack  <= 1'b0;
-      bus.wr_err  <= 1'b0;
       tick_cycles <= TICK_RESET;
     end else begin
-      bus.wr_ack <= bus.wr_valid;
-      bus.wr_err <= bus.wr_valid && !(bus.wr_addr inside {ADDR_TICK, ADDR_LATENT});
       if (bus.wr_valid && bus.wr_addr == ADDR_TICK) begin
         for (int lane = 0; lane < TICK_W / 8; lane++) begin
           if (bus.wr_strb[lane]) begin
@@ -107,26 +104,25 @@ module nt_frer
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      bus.rd_ack  <= 1'b0;
-      bus.rd_err  <= 1'b0;
-      bus.rd_data <= '0;
-    end else begin
-      bus.rd_ack  <= bus.rd_valid;
-      bus.rd_err  <= 1'b0;
-      bus.rd_data <= '0;
-      if (bus.rd_valid) begin
-        case (bus.rd_addr)
-          ADDR_TICK: bus.rd_data <= 32'(tick_cycles);
-          ADDR_LATENT: bus.rd_data <= {latent_flag, 22'd0, latent_index};
-          ADDR_SWEEPS: bus.rd_data <= sweeps;
-          ADDR_TIME: bus.rd_data <= 32'(now);
-          default: bus.rd_err <= 1'b1;
-        endcase
-      end
-    end
+  always_comb begin
+    case (bus.rd_addr)
+      ADDR_TICK: rd_value = 32'(tick_cycles);
+      ADDR_LATENT: rd_value = {latent_flag, 22'd0, latent_index};
+      ADDR_SWEEPS: rd_value = sweeps;
+      default: rd_value = 32'(now);
+    endcase
   end
+
+  nt_reg_bus_ack u_ack (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .bus      (bus),
+      .wr_mapped(bus.wr_addr inside {ADDR_TICK, ADDR_LATENT}),
+      .wr_hold  (1'b0),
+      .wr_done  (1'b0),
+      .rd_mapped(bus.rd_addr inside {ADDR_TICK, ADDR_LATENT, ADDR_SWEEPS, ADDR_TIME}),
+      .rd_value (rd_value)
+  );
 
   // time in ticks
   always_ff @(posedge clk) begin

@@ -19,11 +19,12 @@ module nt_mm_regs
   localparam logic [7:0] ADDR_STATUS = 8'h08;
   localparam logic [7:0] VERIFY_TIME_RESET = 8'd10;
 
-  logic [7:0] wr_offset;
-  logic [7:0] rd_offset;
-  logic       wr_mapped;
-  logic       rd_mapped;
-  logic       unused_addr;
+  logic [ 7:0] wr_offset;
+  logic [ 7:0] rd_offset;
+  logic        wr_mapped;
+  logic        rd_mapped;
+  logic [31:0] rd_value;
+  logic        unused_addr;
 
   assign wr_offset = {bus.wr_addr[7:2], 2'b00};
   assign rd_offset = {bus.rd_addr[7:2], 2'b00};
@@ -41,11 +42,7 @@ module nt_mm_regs
       add_frag_size <= '0;
       fast_timer <= 1'b0;
       verify_time <= VERIFY_TIME_RESET;
-      bus.wr_ack <= 1'b0;
-      bus.wr_err <= 1'b0;
     end else begin
-      bus.wr_ack <= bus.wr_valid;
-      bus.wr_err <= bus.wr_valid && !wr_mapped;
       if (bus.wr_valid && wr_offset == ADDR_CTRL && bus.wr_addr[11:8] == '0 && bus.wr_strb[0]) begin
         preempt_enable <= bus.wr_data[0];
         verify_disable <= bus.wr_data[1];
@@ -62,27 +59,25 @@ module nt_mm_regs
   end
 
   // reads
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      bus.rd_ack  <= 1'b0;
-      bus.rd_err  <= 1'b0;
-      bus.rd_data <= '0;
-    end else begin
-      bus.rd_ack  <= bus.rd_valid;
-      bus.rd_err  <= bus.rd_valid && !rd_mapped;
-      bus.rd_data <= '0;
-      if (bus.rd_valid && rd_mapped) begin
-        case (rd_offset)
-          ADDR_CTRL: begin
-            bus.rd_data <= {
-              23'd0, fast_timer, 2'd0, add_frag_size, 2'd0, verify_disable, preempt_enable
-            };
-          end
-          ADDR_VERIFY_TIME: bus.rd_data <= {24'd0, verify_time};
-          default: bus.rd_data <= {26'd0, hold_active, preempt_active, 1'b0, verify_status};
-        endcase
+  always_comb begin
+    case (rd_offset)
+      ADDR_CTRL: begin
+        rd_value = {23'd0, fast_timer, 2'd0, add_frag_size, 2'd0, verify_disable, preempt_enable};
       end
-    end
+      ADDR_VERIFY_TIME: rd_value = {24'd0, verify_time};
+      default: rd_value = {26'd0, hold_active, preempt_active, 1'b0, verify_status};
+    endcase
   end
+
+  nt_reg_bus_ack u_ack (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .bus      (bus),
+      .wr_mapped(wr_mapped),
+      .wr_hold  (1'b0),
+      .wr_done  (1'b0),
+      .rd_mapped(rd_mapped),
+      .rd_value (rd_value)
+  );
 
 endmodule

@@ -39,6 +39,9 @@ module nt_stats_family_regs
   logic      [               9:0]       rd_word;
   logic                                 wr_count;
   logic                                 rd_count;
+  logic                                 wr_mapped;
+  logic                                 rd_mapped;
+  reg_data_t                            rd_value;
   logic                                 start;
   logic                                 done;
 
@@ -91,31 +94,20 @@ module nt_stats_family_regs
   end
 
   // answers
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      bus.wr_ack <= 1'b0;
-      bus.rd_ack <= 1'b0;
-    end else begin
-      bus.wr_ack <= (bus.wr_valid && !(start && clear_done[merged_family])) || done;
-      bus.rd_ack <= bus.rd_valid;
-    end
-  end
+  assign wr_mapped = wr_word == SELECT_WORD ? merged_ok : wr_count;
+  assign rd_mapped = rd_word == SELECT_WORD || rd_count;
+  assign rd_value  = rd_word == SELECT_WORD ? select : holding[rd_word[3:1]][32*rd_word[0]+:32];
 
-  always_ff @(posedge clk) begin
-    if (bus.wr_valid) begin
-      bus.wr_err <= wr_word == SELECT_WORD ? !merged_ok : !wr_count;
-    end else if (done) begin
-      bus.wr_err <= 1'b0;
-    end
-    if (bus.rd_valid) begin
-      bus.rd_err  <= !(rd_word == SELECT_WORD || rd_count);
-      bus.rd_data <= '0;
-      if (rd_word == SELECT_WORD) begin
-        bus.rd_data <= select;
-      end else if (rd_count) begin
-        bus.rd_data <= holding[rd_word[3:1]][32*rd_word[0]+:32];
-      end
-    end
-  end
+  // a select write is answered once its row is in the holding registers
+  nt_reg_bus_ack u_ack (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .bus      (bus),
+      .wr_mapped(wr_mapped),
+      .wr_hold  (start && clear_done[merged_family]),
+      .wr_done  (done),
+      .rd_mapped(rd_mapped),
+      .rd_value (rd_value)
+  );
 
 endmodule

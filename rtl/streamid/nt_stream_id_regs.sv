@@ -114,21 +114,15 @@ module nt_stream_id_regs
     end
   end
 
-  // answers one cycle after the request
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      bus.wr_ack  <= 1'b0;
-      bus.wr_err  <= 1'b0;
-      bus.rd_ack  <= 1'b0;
-      bus.rd_err  <= 1'b0;
-      bus.rd_data <= '0;
-    end else begin
-      bus.wr_ack  <= bus.wr_valid;
-      bus.wr_err  <= bus.wr_valid && !wr_mapped;
-      bus.rd_ack  <= bus.rd_valid;
-      bus.rd_err  <= bus.rd_valid && !rd_mapped;
-      bus.rd_data <= bus.rd_valid ? rd_value : '0;
-    end
-  end
+  nt_reg_bus_ack u_ack (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .bus      (bus),
+      .wr_mapped(wr_mapped),
+      .wr_hold  (1'b0),
+      .wr_done  (1'b0),
+      .rd_mapped(rd_mapped),
+      .rd_value (rd_value)
+  );
 
 endmodule

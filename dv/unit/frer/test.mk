@@ -14,3 +14,6 @@ frer_min_FILES = $(frer_FILES)
 frer_min_FLAGS = -GFRER_HISTORY=2
 frer_min_TIMEOUT = 600
 $(eval $(call unit_test,frer_min))
+
+# register bus answers
+frer_FILES += $(RTL_DIR)/check/nt_reg_bus_ack_check.sv $(RTL_DIR)/check/nt_reg_bus_bind.sv

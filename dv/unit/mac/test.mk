@@ -15,3 +15,6 @@ mac_mm_FILES = -f $(RTL_DIR)/pkg/pkg.f -f $(RTL_DIR)/if/if.f -f $(RTL_DIR)/commo
 mac_mm_FLAGS = -LDFLAGS -lz
 mac_mm_TIMEOUT = 600
 $(eval $(call unit_test,mac_mm))
+
+# register bus answers
+mac_mm_FILES += $(RTL_DIR)/check/nt_reg_bus_ack_check.sv $(RTL_DIR)/check/nt_reg_bus_bind.sv

@@ -19,3 +19,6 @@ meter_max_FILES = $(meter_FILES)
 meter_max_FLAGS = $(meter_FLAGS) -GMETER_COUNT=4096 -GIDLE_CYCLES=2000 -GRATE_WINDOW=20000
 meter_max_TIMEOUT = 600
 $(eval $(call unit_test,meter_max))
+
+# register bus answers
+meter_FILES += $(RTL_DIR)/check/nt_reg_bus_ack_check.sv $(RTL_DIR)/check/nt_reg_bus_bind.sv

@@ -14,3 +14,5 @@ regs_p4_FLAGS = $(regs_FLAGS) -GNUM_PORTS=4 -GSTREAM_TABLE_SIZE=1024 -GMETER_COU
   -GFRER_HISTORY=2 -GGCL_DEPTH=16
 $(eval $(call unit_test,regs_p4))
 
+# register bus answers
+regs_FILES += $(RTL_DIR)/check/nt_reg_bus_ack_check.sv $(RTL_DIR)/check/nt_reg_bus_bind.sv

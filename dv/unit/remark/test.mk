@@ -9,3 +9,6 @@ remark_p4_TOP = $(remark_TOP)
 remark_p4_FILES = $(remark_FILES)
 remark_p4_FLAGS = $(remark_FLAGS) -GNUM_PORTS=4
 $(eval $(call unit_test,remark_p4))
+
+# register bus answers
+remark_FILES += $(RTL_DIR)/check/nt_reg_bus_ack_check.sv $(RTL_DIR)/check/nt_reg_bus_bind.sv

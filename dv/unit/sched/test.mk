@@ -14,3 +14,6 @@ sched_gcl256_TOP = $(sched_TOP)
 sched_gcl256_FILES = $(sched_FILES)
 sched_gcl256_FLAGS = -GGCL_DEPTH=256 -MAKEFLAGS OPT_FAST=-O1
 $(eval $(call unit_test,sched_gcl256))
+
+# register bus answers
+sched_FILES += $(RTL_DIR)/check/nt_reg_bus_ack_check.sv $(RTL_DIR)/check/nt_reg_bus_bind.sv

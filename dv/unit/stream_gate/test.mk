@@ -15,3 +15,6 @@ stream_gate_min_FILES = $(stream_gate_FILES)
 stream_gate_min_FLAGS = -GGCL_DEPTH=16 -GMETER_COUNT=256
 stream_gate_min_TIMEOUT = 600
 $(eval $(call unit_test,stream_gate_min))
+
+# register bus answers
+stream_gate_FILES += $(RTL_DIR)/check/nt_reg_bus_ack_check.sv $(RTL_DIR)/check/nt_reg_bus_bind.sv

@@ -19,3 +19,6 @@ stream_id_max_FILES = $(stream_id_FILES)
 stream_id_max_FLAGS = $(stream_id_FLAGS) -GSTREAM_TABLE_SIZE=8192
 stream_id_max_TIMEOUT = 300
 $(eval $(call unit_test,stream_id_max))
+
+# register bus answers
+stream_id_FILES += $(RTL_DIR)/check/nt_reg_bus_ack_check.sv $(RTL_DIR)/check/nt_reg_bus_bind.sv
