@@ -44,6 +44,11 @@ module nt_reg_bus_ack_check (
       !((wr_valid && !wr_hold) || wr_done) |=> !wr_ack)
   else $error("register write answered without a request");
 
+  // checked through reset, so an answer held by reset shows
+  no_answer_after_reset :
+  assert property (@(posedge clk) !rst_n |=> !wr_ack && !rd_ack)
+  else $error("register bus answer in the cycle after reset");
+
   read_answered :
   assert property (@(posedge clk) disable iff (!rst_n) rd_valid |=> rd_ack)
   else $error("register read not answered in the next cycle");
