@@ -131,7 +131,7 @@ module nt_stats
   row_t ram_write_addr;
   logic [COUNTER_W-1:0] ram_write_data;
 
-  // sweep row order is port * 16 + counter, matching the read index
+  // sweep row order is port * 32 + counter, matching the read index
   assign sweep_port  = sweep_row[CNT_SEL_W+:PORT_W];
   assign sweep_cnt   = sweep_row[CNT_SEL_W-1:0];
   assign sweep_issue = !read_ram;
