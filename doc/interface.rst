@@ -608,7 +608,7 @@ Port p (0 to 7, and 8 for the host) has its registers at ``0x1000 + 0x100 * p``.
 Port counters
 -------------
 
-Port p's counters sit at ``0x2000 + 0x100 * p + 8 * n``, 32 counters a port. Each is 64 bits. Reading the low word (offset 0) returns bits 31:0 and latches bits 63:32 of the same value in one latch shared by all counters, which a read of any high word (offset 4) returns until the next low-word read. Counters wrap at 2^64 and are cleared only by reset. A read of a counter in the cycle a frame updates it returns the value before or after that frame, never a mixture.
+Port p's counters sit at ``0x2000 + 0x100 * p + 8 * n``, 32 counters a port. Each is 64 bits and can count one frame every cycle. Reading the low word (offset 0) returns bits 31:0 and latches bits 63:32 of the same value in one latch shared by all counters, which a read of any high word (offset 4) returns until the next low-word read. Counters wrap at 2^64 and are cleared only by reset. The 64 bits are taken at one point in the counter's sequence of updates, so a frame that updates the counter in the cycle of the read is in both words or in neither, and a carry out of bit 31 is never split between them.
 
 .. list-table::
    :header-rows: 1

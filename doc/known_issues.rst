@@ -120,8 +120,6 @@ Weaknesses
      - The meter RAM and every counter family RAM need one read and one write a cycle, like the bank RAMs. The meter family of the largest build holds 4,096 rows of 512 bits.
    * - Meters and remarking through the bridge
      - ``top_meter`` sends frames through meters and checks remarked tags. Meter counts that are not a power of two are not tested.
-   * - Family counter carry
-     - No test drives a family counter past 2^32, so the carry into bits 63:32 is not exercised.
    * - Shaper accuracy window
      - ``top_sched_cbs`` measures each shaped class over about 6,000 to 8,000 cycles, not over the 400,000 cycles of the shaper's accuracy statement, because the testbench runs at a few hundred cycles a second. The credit term makes the measure exact over any window, but a slow drift would not be seen.
    * - Verify timer in milliseconds
@@ -148,3 +146,5 @@ Weaknesses
      - A stream table command reads the table only in maintenance slots, so it has no time bound while frames are picked in nearly every cycle.
    * - Port fields of IP stream keys
      - Whether the UDP ports belong to an IP key is set per port, not per entry, so one port cannot hold streams identified with and without their ports.
+   * - Recovery family copy wait
+     - A copy of a counter row waits for a cycle in which its family has no update. The recovery family also counts the resets of its scan, which runs in maintenance slots, so while every slot carries a frame or a scan reset (every function with a latent reset period of one tick, under full frame load) a ``FAMILY_SELECT`` write of that family is not answered. The other families are answered at the next maintenance slot. No test makes this case.

@@ -93,7 +93,17 @@ The register file presents one command at a time, held until ``req_ready``. The 
 Counter events
 --------------
 
-Every unit reports per-port events as ``port_cnt_ev_t``: a one-cycle pulse on ``inc[n]`` adds one to counter n of that port, and the byte fields go with ``RX_FRAMES`` and ``TX_FRAMES``. Each counter has exactly one source: the port block for counters 0 to 9 of network ports, the host port for counters 0 to 9 of port 8, the pipeline for 10 to 13 and 15, and the egress block for 14.
+Every unit reports per-port events as ``port_cnt_ev_t``: a one-cycle pulse on ``inc[n]`` adds one to counter n of that port, and the byte fields go with ``RX_FRAMES`` and ``TX_FRAMES``. Each counter has exactly one source: the port block for counters 0 to 9, 20 to 25 and 27 of network ports, the host port for counters 0 to 9 of port 8, the pipeline for 10 to 13 and 15 to 19, and the egress block for 14 and 26.
+
+Counter family events (``family_ev_t``)
+---------------------------------------
+
+Each counter family takes at most one event a cycle from exactly one source: the stream filter for family 0, the meter for family 1 and the recovery unit for families 2 and 3. An event names a row and adds one to each counter named in ``inc``, or the 13-bit ``bytes`` where ``add_bytes`` is also set. No event is ever held back.
+
+Unit register region (``nt_reg_bus_if``)
+----------------------------------------
+
+The register file decodes the region of an access and passes it to its unit with a 12-bit offset. The unit answers a write with one ``wr_ack`` pulse and a read with one ``rd_ack`` pulse, each in a later cycle, with ``wr_err`` or ``rd_err`` for an offset it does not map and ``rd_data`` with the read. At most one write and one read are outstanding. Every unit answers through ``nt_reg_bus_ack`` in the cycle after the request, except that the counter family registers hold a ``FAMILY_SELECT`` write until its row is copied. The error flags and read data are zero outside an answer. ``nt_reg_bus_null`` answers every access of a region without registers with an error.
 
 Time
 ----

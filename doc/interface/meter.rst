@@ -167,7 +167,7 @@ Every meter has a row of eight counters in the counter families (family 1). Each
 Counter families
 ================
 
-The counter families hold 64-bit counters for stream filters, meters, recovery functions and sequence generation functions. Each entity (a filter, a meter, a function) has one row of eight counters, and each family defines what its counters count. Counters wrap at 2^64, are cleared only by reset and are not cleared by reads.
+The counter families hold 64-bit counters for stream filters, meters, recovery functions and sequence generation functions. Each entity (a filter, a meter, a function) has one row of eight counters, and each family defines what its counters count. Every family takes one update a cycle. Counters wrap at 2^64, are cleared only by reset and are not cleared by reads.
 
 .. list-table::
    :header-rows: 1
@@ -188,7 +188,7 @@ The counter families hold 64-bit counters for stream filters, meters, recovery f
      - sequence generation functions
      - 512
 
-A row is read whole. Software writes ``FAMILY_SELECT`` with the family and the row. The write is answered once the row has been copied into the sixteen ``FAMILY_COUNT`` registers, which then hold that snapshot until the next ``FAMILY_SELECT`` write. Every counter of the snapshot is taken at one point in the row's sequence of updates, so a frame is in all of them or in none. A frame whose counter update meets the copy on one row is counted either in the snapshot or after it, never partly. A copy waits for a cycle in which the family has no counter update. A maintenance slot carries no update in any family, so the wait ends at the latest when the next maintenance slot reaches the counters.
+A row is read whole. Software writes ``FAMILY_SELECT`` with the family and the row. The write is answered once the row has been copied into the sixteen ``FAMILY_COUNT`` registers, which then hold that snapshot until the next ``FAMILY_SELECT`` write. The 64 bits of every counter, and the eight counters of the row, are taken at one point in the row's sequence of updates, so a frame that updates the row in the cycle of the copy is in all sixteen words or in none, and a carry out of bit 31 is never split between them. A copy waits for a cycle in which the family has no counter update. A maintenance slot carries no update in the filter, meter and generator families, so for them the wait ends at the latest when the next maintenance slot reaches the counters. The recovery family also counts the resets made by its scan, which runs in maintenance slots, so its copy can wait longer while every slot carries a frame or a reset.
 
 During initialization a ``FAMILY_SELECT`` write loads zeros. A family or row that does not exist answers ``SLVERR`` and leaves the snapshot unchanged.
 

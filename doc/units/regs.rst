@@ -39,7 +39,7 @@ One read is in flight at a time. ``arready`` is high while no read is open. A re
 
 The side effects of a read take place in its decode cycle, exactly once for every read address taken: a read of ``TIME_NS`` returns the nanoseconds of that cycle and latches the seconds of the same cycle, a read of ``TXTS_INFO`` with an entry present pops it, and a read of a counter low word fetches the counter.
 
-A counter low word read sends the counter index (port × 16 + counter) to the statistics block in cycle a + 2. The statistics block answers 3 cycles after it takes the request, so with no wait ``rvalid`` rises in cycle a + 6. The low word is returned, and bits 63:32 go to one latch shared by all counters, which every high word read returns. A read of a port that does not exist in the build returns zero without a fetch and zeroes the latch.
+A counter low word read sends the counter index (port × 32 + counter) to the statistics block in cycle a + 2. The statistics block answers 3 cycles after it takes the request, so with no wait ``rvalid`` rises in cycle a + 6. The low word is returned, and bits 63:32 go to one latch shared by all counters, which every high word read returns. A read of a port that does not exist in the build returns zero without a fetch and zeroes the latch.
 
 Addresses and responses
 -----------------------
@@ -106,14 +106,14 @@ Statistics
 Counter SRAM
 ------------
 
-The port counters are one counter family. They sit in one ``nt_ram_1r1w`` of 144 rows of 64 bits, one row a counter, and row port × 16 + counter is the counter index of the read interface. The counter families of filters, meters, recovery and sequence generation functions take their own RAMs of one wide row an entity, updated once a frame, and are read through their own region at 0x3000 rather than through the read interface. They are described with the flow meters.
+The port counters are one counter family. They sit in one ``nt_ram_1r1w`` of 288 rows of 64 bits, one row a counter, and row port × 32 + counter is the counter index of the read interface. The counter families of filters, meters, recovery and sequence generation functions take their own RAMs of one wide row an entity, updated once a frame, and are read through their own region at 0x3000 rather than through the read interface. They are described with the flow meters.
 
 Accumulators and sweep
 ----------------------
 
-Counter events land in one accumulator a counter in flops. A sweep visits the rows in order, one a cycle. In the cycle it visits a row it reads the row, takes the accumulator as a snapshot and restarts the accumulator with that cycle's event. One cycle later it adds the snapshot to the low half, and one cycle after that it carries into the high half and writes the row back. A row is thus written 2 cycles after it is read, and read again no sooner than 144 cycles later.
+Counter events land in one accumulator a counter in flops. A sweep visits the rows in order, one a cycle. In the cycle it visits a row it reads the row, takes the accumulator as a snapshot and restarts the accumulator with that cycle's event. One cycle later it adds the snapshot to the low half, and one cycle after that it carries into the high half and writes the row back. A row is thus written 2 cycles after it is read, and read again no sooner than 288 cycles later.
 
-A counter read takes the RAM read port for one cycle, and the sweep waits for that cycle. The block accepts a read at most once in 4 cycles, so in any 192 cycles the sweep makes at least 144 visits, and every row is visited at least once in 192 cycles. An accumulator therefore gathers the events of at most 192 cycles. An event adds at most one to a counter, or at most 8,191 bytes (the 13-bit byte fields), which fixes the widths.
+A counter read takes the RAM read port for one cycle, and the sweep waits for that cycle. The block accepts a read at most once in 4 cycles, so in any 384 cycles the sweep makes at least 288 visits, and every row is visited at least once in 384 cycles. An accumulator therefore gathers the events of at most 384 cycles. An event adds at most one to a counter, or at most 8,191 bytes (the 13-bit byte fields), which fixes the widths.
 
 .. list-table::
    :header-rows: 1
@@ -121,15 +121,15 @@ A counter read takes the RAM read port for one cycle, and the sweep waits for th
    * - Figure
      - Value
    * - sweep bound between visits of a row
-     - 192 cycles
+     - 384 cycles
    * - accumulator of a frame or drop counter
-     - 8 bits (at most 192)
+     - 9 bits (at most 384)
    * - accumulator of ``RX_BYTES`` and ``TX_BYTES``
-     - 21 bits (at most 1,572,672)
+     - 22 bits (at most 3,145,344)
    * - counter read latency, request taken to ``rsp_valid``
      - 3 cycles
    * - clear after reset
-     - 144 cycles, then ``clear_done``
+     - 288 cycles, then ``clear_done``
 
 The bound and the widths are derived from the row count and read spacing in ``nt_stats``, and the statistics checker asserts both, for every row and every accumulator.
 
@@ -141,7 +141,7 @@ A read taken in cycle t returns the counter with every event before cycle t: the
 Clear after reset
 -----------------
 
-The first sweep after reset writes every row with its accumulator alone, ignoring the RAM contents, so the RAM is cleared in 144 cycles without losing any event. ``clear_done`` rises in the cycle after the last row is written. Reads taken before it return zero and do not stall the sweep.
+The first sweep after reset writes every row with its accumulator alone, ignoring the RAM contents, so the RAM is cleared in 288 cycles without losing any event. ``clear_done`` rises in the cycle after the last row is written. Reads taken before it return zero and do not stall the sweep.
 
 Verification
 ============
@@ -160,8 +160,24 @@ The unit testbench, ``dv/unit/regs/tb_nt_regs.sv``, runs ``nt_regs`` with ``nt_s
    * - ``make test-regs_p4``
      - four ports, minimum sizes
      - passes, about 550,000 cycles
-   * - ``make test-regs_sim2``
-     - eight ports, second simulator
-     - passes, about 550,000 cycles
 
 The checkers ``nt_regs_check``, ``nt_regs_txts_check`` and ``nt_stats_check`` assert the AXI4-Lite rules on both channels (valid held until ready with a stable payload, responses only for taken requests, one read open), the table and counter read handshakes (held until ready, one open, none before initialization), the ``irq`` level, the FIFO fill, the sweep bound and accumulator overflow.
+
+The statistics testbench, ``dv/unit/stats_family/tb_nt_stats_family.sv``, runs ``nt_stats`` alone with its checkers and the register bus checker bound. Its reference of every family row and every port counter is written from the interface reference. It first drives every family and every port at one event a cycle, leaving about one cycle in eight free of events as a maintenance slot would. Each family puts 15 of every 16 events on one row with all eight counters counting, the odd ones 8,191 bytes at a time, and every port counts all 32 counters with 8,191 bytes on ``RX_BYTES`` and ``TX_BYTES``. While those byte counters pass 2^32 it copies the rows of the four families in turn and reads the port byte counters back to back. A copy must equal a value its row held between the ``FAMILY_SELECT`` write and the answer, and must be answered within 8 cycles of the first free cycle after the write. A port counter read must equal a value the counter held between the request and the answer. Every family must be copied at least once in the 4 MiB below 2^32 and once in the 4 MiB above. A phase of random events on random rows follows, with copies of random rows and of each family's last row, refused rows and offsets, and a write to a count register. The test also copies a row during the clear, which must read zero, and reads every counter exactly once events stop. The offsets of ``include/nt_regs.h`` are compared with the interface reference through a C++ file compiled into the testbench.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Build
+     - Result
+   * - ``make test-stats_family``
+     - eight ports, 1,024 meters
+     - passes, 671,326 cycles
+   * - ``make test-stats_family_p4``
+     - four ports, 256 meters
+     - passes, P4CYCLES cycles
+
+Both pass under Verilator too (``SIM=verilator``). The default simulator runs them at about SIM2RATE cycles a second, so each takes SIM2TIME.
+
+Every unit register block answers through ``nt_reg_bus_ack``, and ``nt_reg_bus_ack_check`` is bound to it in the unit tests of those blocks and at the top level. It asserts that every request is answered in the next cycle (a held ``FAMILY_SELECT`` write in the cycle after its copy), that nothing is answered without a request or in the cycle after reset, that no write arrives while one is held, and that the error flags and read data are zero outside an answer.
