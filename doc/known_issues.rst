@@ -148,3 +148,5 @@ Weaknesses
      - Whether the UDP ports belong to an IP key is set per port, not per entry, so one port cannot hold streams identified with and without their ports.
    * - Recovery family copy wait
      - A copy of a counter row waits for a cycle in which its family has no update. The recovery family also counts the resets of its scan, which runs in maintenance slots, so while every slot carries a frame or a scan reset (every function with a latent reset period of one tick, under full frame load) a ``FAMILY_SELECT`` write of that family is not answered. The other families are answered at the next maintenance slot. No test makes this case.
+   * - Statistics test run time
+     - ``make test-stats_family`` drives byte counters past 2^32 at 8,191 bytes an event, about 670,000 cycles, which takes about 500 seconds under the default simulator and 10 seconds under Verilator.
