@@ -70,6 +70,7 @@ module tb_nt_frer #(
   );
 
   nt_frer_bind binds ();
+  nt_reg_bus_bind reg_bus_binds ();
 
   initial begin
     clk = 1'b0;

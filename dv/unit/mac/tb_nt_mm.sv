@@ -151,6 +151,7 @@ module tb_nt_mm;
 
   nt_mac_bind mac_binds ();
   nt_mm_bind mm_binds ();
+  nt_reg_bus_bind reg_bus_binds ();
 
   // ---------------------------------------------------------------------------------------------
   // line taps: a queue of model characters replaces a port's receive line, a verify mPacket can

@@ -80,6 +80,7 @@ module tb_nt_meter;
   logic clear_done;
 
   nt_reg_bus_if bus ();
+  nt_reg_bus_bind reg_bus_binds ();
 
   nt_meter #(
       .METER_COUNT(METER_COUNT)

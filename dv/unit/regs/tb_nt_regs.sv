@@ -169,6 +169,7 @@ module tb_nt_regs;
 
   nt_regs_bind regs_binds ();
   nt_stats_bind stats_binds ();
+  nt_reg_bus_bind reg_bus_binds ();
 
   assign init_done = init_allowed && clear_done;
 

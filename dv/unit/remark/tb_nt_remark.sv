@@ -42,6 +42,8 @@ module tb_nt_remark;
       .remark(remark)
   );
 
+  nt_reg_bus_bind reg_bus_binds ();
+
   nt_egress_edit #(
       .DEST_PORT(PORT)
   ) u_edit (

@@ -87,6 +87,7 @@ module tb_nt_sched;
 
   nt_egress_bind egress_binds ();
   nt_sched_bind sched_binds ();
+  nt_reg_bus_bind reg_bus_binds ();
 
   initial begin
     clk = 1'b0;

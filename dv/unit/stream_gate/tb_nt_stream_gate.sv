@@ -74,6 +74,7 @@ module tb_nt_stream_gate #(
   );
 
   nt_filter_gate_bind binds ();
+  nt_reg_bus_bind reg_bus_binds ();
 
   initial begin
     clk = 1'b0;
