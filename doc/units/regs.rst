@@ -173,11 +173,11 @@ The statistics testbench, ``dv/unit/stats_family/tb_nt_stats_family.sv``, runs `
      - Result
    * - ``make test-stats_family``
      - eight ports, 1,024 meters
-     - passes, 671,326 cycles
+     - passes, about 671,000 cycles
    * - ``make test-stats_family_p4``
      - four ports, 256 meters
      - passes, 35,441 cycles without the carry phase
 
-Both also pass under Verilator (``SIM=verilator``). The carry phase cannot be shortened, because the byte fields carry at most 8,191 bytes an event, and the default simulator runs this testbench at about 1,400 cycles a second, so ``make test-stats_family`` takes about 500 seconds there against 10 seconds under Verilator. The four-port build therefore skips the carry phase.
+Both also pass under Verilator (``SIM=verilator``). The carry phase cannot be shortened, because the byte fields carry at most 8,191 bytes an event, and the default simulator runs this testbench at 1,400 to 2,300 cycles a second, so ``make test-stats_family`` took 300 to 500 seconds there on a shared machine against 10 seconds under Verilator. The four-port build therefore skips the carry phase.
 
 Every unit register block answers through ``nt_reg_bus_ack``, and ``nt_reg_bus_ack_check`` is bound to it in the unit tests of those blocks and at the top level. It asserts that every request is answered in the next cycle (a held ``FAMILY_SELECT`` write in the cycle after its copy), that nothing is answered without a request or in the cycle after reset, that no write arrives while one is held, and that the error flags and read data are zero outside an answer.
