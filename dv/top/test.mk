@@ -105,6 +105,9 @@ $(eval $(call top_test,egress_reset,default,egress_reset,59,900))
 $(eval $(call top_test,min_egress_regression,min,egress_regression,61,2400))
 $(eval $(call top_test,max_egress_regression,max,egress_regression,62,2400))
 
+# express latency with busy banks
+$(eval $(call top_test,express_busy_banks,default,express_busy_banks,71,2400))
+
 # rewrite the scapy frame sets under dv/tests/cases/top
 TOP_VENV = $(TOP_BUILD)/venv
 .PHONY: top-frames
