@@ -198,6 +198,7 @@ void Bench::tick() {
   reset_first_cycle = false;
   if (!in_reset) cycle++;
   total_cycles++;
+  if (on_tick) on_tick();
   if (total_cycles > watchdog_) fatal("watchdog: test still running after " + std::to_string(watchdog_) + " cycles");
   if (context_->gotFinish())
     fatal("simulation stopped by $finish or a failed assertion at cycle " + std::to_string(cycle) +

@@ -137,6 +137,8 @@ class Bench {
 
   // called with every frame matched at a network port, for tests that loop frames back
   std::function<void(const GmiiReceived &, const TxFrame &)> on_egress;
+  // called at the end of every cycle, for tests that follow the model's state over time
+  std::function<void()> on_tick;
 
   std::map<uint64_t, GmiiSent> sent;
   std::map<uint64_t, uint64_t> host_last_cycle;

@@ -108,6 +108,9 @@ $(eval $(call top_test,max_egress_regression,max,egress_regression,62,2400))
 # express latency with busy banks
 $(eval $(call top_test,express_busy_banks,default,express_busy_banks,71,2400))
 
+# statistics read while they move
+$(eval $(call top_test,stats,default,stats,72,2400))
+
 # rewrite the scapy frame sets under dv/tests/cases/top
 TOP_VENV = $(TOP_BUILD)/venv
 .PHONY: top-frames

@@ -1298,6 +1298,259 @@ void test_stream_regression(Bench &bench) {
   finish_checks(bench);
 }
 
+// statistics read while traffic moves them
+
+constexpr int RESERVED_FIRST = 28;
+constexpr int RESERVED_LAST = 31;
+
+struct WatchedRow {
+  int family;
+  int row;
+};
+
+// every value a counter or a family row took in the model, in order, for reads taken while they move
+struct CounterTrail {
+  std::map<std::pair<int, int>, std::vector<uint64_t>> port;
+  std::map<std::pair<int, int>, std::vector<std::array<uint64_t, FAMILY_COUNTERS>>> family;
+
+  void sample(const Bench &bench, const std::vector<WatchedRow> &rows) {
+    for (int p = 0; p < MASK_BITS; p++) {
+      if (p >= NUM_PORTS && p != HOST_PORT) continue;
+      for (int n = 0; n < NUM_COUNTERS; n++) {
+        auto &values = port[{p, n}];
+        uint64_t value = bench.model.counter(p, n);
+        if (values.empty() || values.back() != value) values.push_back(value);
+      }
+    }
+    for (const WatchedRow &watched : rows) {
+      std::array<uint64_t, FAMILY_COUNTERS> value{};
+      for (int n = 0; n < FAMILY_COUNTERS; n++) value[n] = bench.model.stream.family_counter(watched.family, watched.row, n);
+      auto &values = family[{watched.family, watched.row}];
+      if (values.empty() || values.back() != value) values.push_back(value);
+    }
+  }
+};
+
+struct PortRead {
+  int port;
+  int n;
+  uint64_t value;
+  uint64_t cycle;
+};
+
+struct RowRead {
+  WatchedRow watched;
+  std::array<uint64_t, FAMILY_COUNTERS> value;
+  uint64_t cycle;
+};
+
+// the position of a read value in its trail, which may not fall behind the previous read of that counter
+template <typename Value>
+bool place_read(const std::vector<Value> &trail, const Value &value, size_t &position) {
+  for (size_t i = position; i < trail.size(); i++) {
+    if (trail[i] == value) {
+      position = i;
+      return true;
+    }
+  }
+  return false;
+}
+
+void test_stats(Bench &bench) {
+  begin(bench);
+  for (int port = 0; port < NUM_PORTS; port++)
+    bench.add_static(station_mac(port), 1, static_cast<uint16_t>(1u << port));
+  admin_gate(bench, 0, true);
+  admin_gate(bench, 1, false);
+
+  // four streams into the upper ports: metered with an SDU limit, gated shut, numbered, and recovered
+  const int metered_port = 0, gated_port = 1 % NUM_PORTS, numbered_port = 2 % NUM_PORTS, recovered_port = 3 % NUM_PORTS;
+  const int upper = NUM_PORTS / 2;
+  const uint32_t meter = 1, sdu_limit = 1000;
+  const uint32_t generator = 2, recovery = 3;
+  for (int port : {metered_port, gated_port, numbered_port, recovered_port}) id_port(bench, port, KEY_NULL);
+  write_meter(bench, meter, rate_field(2e9), rate_field(3e9), 4000, 4000, 0);
+  write_filter(bench, 1, sdu_limit, 0, static_cast<int>(meter));
+  write_filter(bench, 2, 0, 1);
+  write_filter(bench, 3, 0, 0);
+  write_filter(bench, 4, 0, 0);
+  write_recovery(bench, recovery, false, 8);
+  std::vector<uint64_t> destinations;
+  for (int k = 0; k < 4; k++) {
+    uint64_t destination = station_mac(upper + k % upper, 1);
+    destinations.push_back(destination);
+    bench.add_static(destination, 1, static_cast<uint16_t>(1u << (upper + k % upper)));
+    HandleRecord record = filter_record(static_cast<uint32_t>(k + 1));
+    if (k == 2) {
+      record.seqgen_valid = true;
+      record.seqgen = generator;
+      record.rtag_insert = static_cast<uint16_t>(1u << (upper + k % upper));
+    }
+    if (k == 3) {
+      record.recovery_valid = true;
+      record.recovery = recovery;
+    }
+    simple_stream(bench, KEY_NULL, destination, 1, static_cast<uint32_t>(50 + k), record);
+  }
+  std::vector<WatchedRow> rows = {{FAMILY_FILTER, 1}, {FAMILY_FILTER, 2}, {FAMILY_METER, static_cast<int>(meter)},
+                                  {FAMILY_SEQGEN, static_cast<int>(generator)},
+                                  {FAMILY_RECOVERY, static_cast<int>(recovery)}};
+
+  CounterTrail trail;
+  trail.sample(bench, rows);
+  bench.on_tick = [&bench, &trail, &rows]() { trail.sample(bench, rows); };
+
+  // stream traffic on the lower ports, plain traffic with receive errors from the upper ports back to them
+  std::uniform_int_distribution<int> any_length(64, 1518);
+  std::uniform_int_distribution<int> percent(0, 99);
+  int number = 0;
+  const int frames = 120;
+  for (int k = 0; k < frames; k++) {
+    int streams[] = {metered_port, gated_port, numbered_port, recovered_port};
+    for (int s = 0; s < 4 && s < NUM_PORTS; s++) {
+      int port = streams[s];
+      if (s > 0 && port == streams[0]) continue;
+      std::vector<uint8_t> data = udp_frame(destinations[s], station_mac(port), any_length(bench.random) - FCS, next_id++);
+      if (s == 3) {
+        int draw = percent(bench.random);
+        number += draw < 15 ? 0 : draw < 25 ? 2 : draw < 30 ? -1 : 1;
+        number = std::max(number, 0);
+        data = with_rtag(data, static_cast<uint16_t>(number));
+      }
+      bench.send(port, line(data));
+    }
+    for (int port = upper; port < NUM_PORTS; port++) {
+      int draw = percent(bench.random);
+      // a frame to a station behind its own ingress port has no destination left
+      int to = draw >= 10 && draw < 13 ? port : (port - upper + k) % upper;
+      GmiiFrame frame = line(to_station(port, to, draw < 5 ? 40 : any_length(bench.random)));
+      frame.bad_fcs = draw >= 5 && draw < 10;
+      bench.send(port, frame);
+    }
+  }
+
+  // reads while the counters move: a port counter as low then high word, a family row through its snapshot
+  const int watched_counters[] = {RX_FRAMES, RX_BYTES,   RX_FCS_ERR, RX_RUNT,   TX_FRAMES,  TX_BYTES,
+                                  DROP_FILTER, DROP_GATE, DROP_METER, DROP_FRER, DROP_NO_DEST};
+  std::uniform_int_distribution<int> any_port(0, NUM_PORTS - 1);
+  std::uniform_int_distribution<size_t> any_counter(0, std::size(watched_counters) - 1);
+  std::uniform_int_distribution<size_t> any_row(0, rows.size() - 1);
+  std::vector<PortRead> port_reads;
+  std::vector<RowRead> row_reads;
+  while (!bench.traffic_idle()) {
+    if (percent(bench.random) < 80) {
+      PortRead read{any_port(bench.random), watched_counters[any_counter(bench.random)], 0, bench.cycle};
+      uint64_t low = bench.read(reg::counter(read.port, read.n));
+      uint64_t high = bench.read(reg::counter(read.port, read.n) + 4);
+      read.value = high << 32 | low;
+      port_reads.push_back(read);
+    } else {
+      RowRead read{rows[any_row(bench.random)], {}, bench.cycle};
+      bench.write(reg::FAMILY_SELECT, static_cast<uint32_t>(read.watched.family) << 16 |
+                                          static_cast<uint32_t>(read.watched.row));
+      for (int n = 0; n < FAMILY_COUNTERS; n++) {
+        uint64_t low = bench.read(reg::FAMILY_COUNT_LO + 8 * static_cast<uint32_t>(n));
+        uint64_t high = bench.read(reg::FAMILY_COUNT_LO + 8 * static_cast<uint32_t>(n) + 4);
+        read.value[static_cast<size_t>(n)] = high << 32 | low;
+      }
+      row_reads.push_back(read);
+    }
+  }
+  bench.drain(DRAIN_LIMIT);
+  bench.on_tick = nullptr;
+
+  // every read value is one the counter held, in the order read
+  std::map<std::pair<int, int>, size_t> port_position;
+  int moving_port_reads = 0;
+  for (const PortRead &read : port_reads) {
+    auto key = std::make_pair(read.port, read.n);
+    const auto &values = trail.port[key];
+    if (read.value != 0 && read.value != values.back()) moving_port_reads++;
+    if (!place_read(values, read.value, port_position[key]))
+      bench.error("port " + std::to_string(read.port) + " " + counter_names[read.n] + " read " +
+                  std::to_string(read.value) + " at cycle " + std::to_string(read.cycle) +
+                  ", not a value the counter held at or after the previous read");
+  }
+  std::map<std::pair<int, int>, size_t> row_position;
+  int moving_row_reads = 0;
+  static const char *const family_names[] = {"filter", "meter", "recovery", "generator"};
+  for (const RowRead &read : row_reads) {
+    auto key = std::make_pair(read.watched.family, read.watched.row);
+    const auto &values = trail.family[key];
+    if (read.value != values.front() && read.value != values.back()) moving_row_reads++;
+    if (!place_read(values, read.value, row_position[key])) {
+      std::string text;
+      for (uint64_t value : read.value) text += " " + std::to_string(value);
+      bench.error(std::string(family_names[read.watched.family]) + " row " + std::to_string(read.watched.row) +
+                  " snapshot at cycle " + std::to_string(read.cycle) + " reads" + text +
+                  ", not a state the row held at or after the previous snapshot");
+    }
+  }
+  printf("statistics read while moving: %zu port counter reads (%d between the first and last value), %zu family "
+         "snapshots (%d between)\n",
+         port_reads.size(), moving_port_reads, row_reads.size(), moving_row_reads);
+  if (moving_port_reads < 20 || moving_row_reads < 5) bench.error("too few reads caught the counters moving");
+
+  // every watched counter moved, so the final compare checks a count and not only a zero
+  for (const WatchedRow &watched : rows) {
+    const auto &final_row = trail.family[{watched.family, watched.row}].back();
+    int used = 0;
+    for (uint64_t value : final_row) used += value != 0;
+    printf("%s row %d:", family_names[watched.family], watched.row);
+    for (uint64_t value : final_row) printf(" %llu", static_cast<unsigned long long>(value));
+    printf("\n");
+    if (used == 0) bench.error(std::string(family_names[watched.family]) + " row " + std::to_string(watched.row) +
+                               " never moved");
+    bench.check_family(watched.family, watched.row);
+  }
+  for (int n : watched_counters) {
+    uint64_t total = 0;
+    for (int port = 0; port < NUM_PORTS; port++) total += bench.model.counter(port, n);
+    if (total == 0) bench.error(std::string(counter_names[n]) + " never moved");
+  }
+
+  // latent error resets come from scan visits, which the model does not follow, so they are counted from the
+  // rule here: each comes at the first visit at least the period after the last one, a visit every scan
+  const uint32_t latent_function = 7, tick = 100, latent_reset = 30;
+  const uint64_t scan_cycles = 1024;
+  bench.write(reg::FRER_TICK, tick);
+  write_recovery(bench, latent_function, false, 8, false, 0, true, 2, 0, 0, latent_reset);
+  uint64_t restarted = bench.cycle;
+  uint64_t earliest = (latent_reset - 1) * tick + 1, latest = latent_reset * tick + scan_cycles;
+  for (uint64_t resets = 1; resets <= 2; resets++) {
+    // a read inside the window where exactly `resets` have surely happened
+    uint64_t from = resets * latest, to = (resets + 1) * earliest;
+    if (from >= to) {
+      bench.error("latent reset windows overlap");
+      break;
+    }
+    bench.run(restarted + (from + to) / 2 - bench.cycle);
+    bench.write(reg::FAMILY_SELECT, static_cast<uint32_t>(FAMILY_RECOVERY) << 16 | latent_function);
+    for (int n = 0; n < FAMILY_COUNTERS; n++) {
+      uint64_t low = bench.read(reg::FAMILY_COUNT_LO + 8 * static_cast<uint32_t>(n));
+      uint64_t high = bench.read(reg::FAMILY_COUNT_LO + 8 * static_cast<uint32_t>(n) + 4);
+      uint64_t expected = n == FAMILY_COUNTERS - 1 ? resets : bench.model.stream.family_counter(FAMILY_RECOVERY, static_cast<int>(latent_function), n);
+      if ((high << 32 | low) != expected)
+        bench.error("recovery row " + std::to_string(latent_function) + " counter " + std::to_string(n) + " reads " +
+                    std::to_string(high << 32 | low) + ", expected " + std::to_string(expected) + " at " +
+                    std::to_string(bench.cycle - restarted) + " cycles after the write");
+    }
+  }
+
+  // reserved counters read zero in both words
+  for (int port = 0; port < MASK_BITS; port++) {
+    if (port >= NUM_PORTS && port != HOST_PORT) continue;
+    for (int n = RESERVED_FIRST; n <= RESERVED_LAST; n++) {
+      uint32_t low = bench.read(reg::counter(port, n));
+      uint32_t high = bench.read(reg::counter(port, n) + 4);
+      if (low != 0 || high != 0)
+        bench.error("port " + std::to_string(port) + " reserved counter " + std::to_string(n) + " reads " +
+                    std::to_string(high) + ":" + std::to_string(low));
+    }
+  }
+  finish_checks(bench);
+}
+
 }  // namespace
 
 const std::vector<TopTest> &top_stream_tests() {
@@ -1312,6 +1565,7 @@ const std::vector<TopTest> &top_stream_tests() {
       {"frer", test_frer, 600000},
       {"stream_reset", test_stream_reset, 400000},
       {"stream_regression", test_stream_regression, 400000},
+      {"stats", test_stats, 600000},
   };
   return tests;
 }
