@@ -475,6 +475,7 @@ void Bench::on_gmii_end(const GmiiSent &end) {
   rx.bad_preamble = frame.bad_preamble_index >= 0;
   rx.code_error = frame.error_char_index >= 0 || frame.no_terminate;
   rx.bad_fcs = frame.bad_fcs;
+  rx.no_buffer = frame.no_buffer;
   model.receive(rx);
   gmii_frames_.erase(found);
 }

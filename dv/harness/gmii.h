@@ -40,6 +40,8 @@ struct GmiiFrame {
   uint8_t error_char = CHAR_ERROR;
   bool no_terminate = false;
   bool bad_fcs = false;
+  // the test expects the buffer to have no cell for this frame
+  bool no_buffer = false;
   // mPackets carry their own delimiter and CRC
   std::vector<uint8_t> preamble;
   bool crc_included = false;

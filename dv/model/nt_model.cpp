@@ -541,6 +541,11 @@ void Model::decide(const RxFrame &frame, uint64_t pick_cycle) {
   }
   count[RX_FRAMES]++;
   count[RX_BYTES] += frame.data.size() + 4;
+  // model choice: a good frame that found no buffer is received like any good frame and then dropped by rule 1
+  if (frame.no_buffer) {
+    count[DROP_NO_BUFFER]++;
+    return;
+  }
 
   ParsedFrame parsed = parse_frame(frame.data);
   bool directed = port == HOST_PORT && (frame.directed_mask & existing_mask()) != 0;

@@ -152,6 +152,7 @@ struct RxFrame {
   bool bad_preamble = false;
   bool code_error = false;
   bool bad_fcs = false;
+  bool no_buffer = false;
   bool preemptable = false;
   int fragments = 1;
 

@@ -110,6 +110,7 @@ $(eval $(call top_test,express_busy_banks,default,express_busy_banks,71,2400))
 
 # statistics read while they move
 $(eval $(call top_test,stats,default,stats,72,2400))
+$(eval $(call top_test,no_buffer,default,no_buffer,73,2400))
 
 # rewrite the scapy frame sets under dv/tests/cases/top
 TOP_VENV = $(TOP_BUILD)/venv

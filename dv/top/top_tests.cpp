@@ -1026,6 +1026,68 @@ void test_regression(Bench &bench) {
   finish_checks(bench);
 }
 
+// a frame that finds no free cell in a bank is dropped and counted in DROP_NO_BUFFER
+void test_no_buffer(Bench &bench) {
+  start(bench);
+  learn_stations(bench);
+
+  // 1,924-byte frames take 60 cells, the same number in every bank, so the banks run out together
+  const int banks = NUM_PORTS / 2;
+  const int channels = 2 * NUM_PORTS + 1;
+  const int spares_per_channel = 2;
+  const int frame_length = 1924;
+  const int per_bank = static_cast<int>((frame_length - FCS_BYTES) / CELL_BYTES) / banks;
+  const int bank_cells = static_cast<int>(TOTAL_CELLS) / banks;
+  // once the free lists are empty, a channel still has its own spares but not the other channels'
+  const int reachable = bank_cells - (channels - 1) * spares_per_channel;
+  const int fill_frames = (reachable / per_bank - 2) / NUM_PORTS * NUM_PORTS;
+  const int fitting = (reachable - fill_frames * per_bank) / per_bank;
+  const int refused = 3;
+  const int held_ports = NUM_PORTS / 2;
+  const int last_source = NUM_PORTS - 1;
+
+  // no headroom and a pool of the whole buffer, so admission never refuses before the banks are empty
+  bench.write(reg::HEADROOM_CELLS, 0);
+  bench.write(reg::POOL_CELLS, TOTAL_CELLS);
+  for (int port = 0; port < held_ports; port++)
+    bench.write(reg::port(port, reg::PORT_CTRL), bench.model.port_config(port).ctrl & ~ctrl::TX_ENABLE);
+  auto held_for = [&](int from) { return from < held_ports ? (from + 1) % held_ports : from % held_ports; };
+  for (int k = 0; k < fill_frames / NUM_PORTS; k++)
+    for (int port = 0; port < NUM_PORTS; port++)
+      bench.send(port, line_frame(unicast(port, held_for(port), frame_length)));
+  while (!bench.traffic_idle()) bench.run(100);
+  bench.run(200);
+
+  std::vector<uint64_t> ids;
+  for (int k = 0; k < fitting + refused; k++) {
+    GmiiFrame frame = line_frame(unicast(last_source, held_for(last_source), frame_length));
+    frame.no_buffer = k >= fitting;
+    ids.push_back(bench.send(last_source, frame));
+  }
+  while (!bench.traffic_idle()) bench.run(100);
+  bench.run(200);
+  printf("no buffer: %d frames of %d cells held, then %d from port %d, of which the last %d find no cell\n",
+         fill_frames, per_bank * banks, fitting + refused, last_source, refused);
+
+  // the held frames are never sent, so only the ingress counts are compared here
+  for (int port = 0; port < NUM_PORTS; port++) {
+    for (int n : {RX_FRAMES, RX_BYTES, DROP_NO_BUFFER, DROP_ADMISSION, DROP_NO_DEST}) {
+      uint64_t observed = bench.read_counter(port, n);
+      uint64_t expected = bench.model.counter(port, n);
+      if (observed != expected)
+        bench.error("no buffer: port " + std::to_string(port) + " " + counter_names[n] + " " +
+                    std::to_string(observed) + ", expected " + std::to_string(expected));
+    }
+  }
+
+  // a reset empties the buffer, and the bridge works from there
+  bench.reset(8);
+  bench.wait_init();
+  learn_stations(bench);
+  mixed_traffic(bench, 10);
+  finish_checks(bench);
+}
+
 }  // namespace
 
 const std::vector<TopTest> &top_tests() {
@@ -1044,6 +1106,7 @@ const std::vector<TopTest> &top_tests() {
       {"random_init", test_random_init, 200000},
       {"smoke", test_smoke, 150000},
       {"regression", test_regression, 300000},
+      {"no_buffer", test_no_buffer, 300000},
   };
   return tests;
 }
