@@ -57,6 +57,8 @@ The model follows the interface reference. Where the reference is silent, the mo
      - ``RX_BYTES`` and ``TX_BYTES`` of port 8 count the frame plus four bytes, as though it had an FCS, so that a frame counts the same bytes at both ends.
    * - Write cycle
      - The write of ``TIME_CMD``, ``TIME_INC_NS`` or ``TIME_INC_FRAC`` is the cycle in which the later of its address and data handshakes completes.
+   * - Frames that found no buffer
+     - A good frame dropped for lack of cells counts in ``RX_FRAMES`` and ``RX_BYTES`` as well as in ``DROP_NO_BUFFER``, like a frame dropped by any later rule. The model does not follow buffer occupancy, so the test names the frames that find no cell.
 
 The model follows the reference, with no reading of its own, in the learn rule of the stream filter and gate reference (a learn written late in its slot, skipped after a pending write of its set in any of the nine slots before it, and seen by destination lookups from the eighth slot after), the reset value ``0x007`` of ``PORT_CTRL`` for the host, frames under 64 bytes that make no request whatever else is wrong with them, the admission rule with ``HEADROOM_CELLS``, the order of the transmit timestamp FIFO, the shared high-word latch of the counters, the ignored low address bits, ``ACCEPT_TYPES`` 3, the hit flag set by a learn and written by an add, an aging period of zero, a flush of a port above 8, the host ingress timestamp, the new increment used from the third cycle after its write, and a time command with both bits set.
 
@@ -304,6 +306,139 @@ Every test below runs on its own seed, checks every frame at every egress port a
      - ``top_stream_gate``
 
 Port counters 16 to 19 are checked at the end of every test above: ``DROP_FILTER`` and ``DROP_GATE`` are reached in ``top_stream_filter`` and ``top_stream_gate``, ``DROP_METER`` in ``top_meter`` and ``top_frer``, and ``DROP_FRER`` in ``top_frer``. Every family is read in ``top_stream_reset``: filters in every test, meters in ``top_meter`` and ``top_meter_rate``, recovery functions and generators in ``top_frer``.
+
+Express latency with busy banks
+===============================
+
+``top_express_busy_banks`` builds design review case E1. Ports 0 to 6 send 1,156-byte frames to ports 1 to 7, which are idle, and port 7 then sends a 64-byte frame to port 0, also idle. The long frames end either one cycle apart on the receive lines (staggered) or all in one cycle (aligned), so that the pipeline picks them one a cycle in both cases and the express frame waits behind all of them in the aligned case. The express frame's terminate is swept over the 16 cycles after the first long frame's terminate, which is every offset of the 16-cycle rotation in which a sending reader visits the four banks. Every trial starts from an empty buffer, and the sweep is run for each of the four first banks of the express frame relative to the long frames' first bank, so 128 trials in all.
+
+The first banks are placed by the buffer's rule: the bank with the most free cells in units of 64, with ties going to the channel's preferred bank, which starts at the port number modulo the bank count and advances with every frame. A long frame takes 36 cells, 9 in every bank, so the banks stay even. At a long frame's choice the buffer holds only the first cells of the trial (about 16,350 free cells a bank, inside one unit), and at the express frame's choice it holds the seven long frames, leaving 16,287 free cells a bank, 31 from the edge of its unit. Every choice is therefore a tie, decided by the preferred bank. The test sends warm-up frames to port 0 until all seven long channels prefer one bank and the express channel the bank wanted, counts every frame each port sends, and reports its first-bank prediction in each error.
+
+Each trial checks three bounds: the express frame starts on ``gmii_txd`` at most 48 cycles after its last byte (Latency), it starts at most 13 cycles after its enqueue (the bank read wait of 1 and egress of 12 in the latency budget, for a port idle for 16 cycles), and so does every long frame, because each is an express frame on a port idle that long. The enqueue cycle is the model's. The model checks every frame, and the counters are compared at the end. The test prints the latency of every trial as a table of offset against relative bank, the worst latency, the worst enqueue-to-start time of the express and the long frames, and how much later than one cycle apart the long frames started.
+
+Statistics
+==========
+
+Every test ends by comparing all 28 modelled counters of every port with the model, but a counter that stays at zero in a test is not checked by it. The table below names, for each counter, the tests in which the model predicts it to move and the test compares it. It was drawn up by reading the tests and the model, not from coverage. Two tests were added for the gaps.
+
+``top_stats`` runs four streams into the upper ports (metered with an SDU limit of 1,000 bytes, gated shut, numbered by a generator, and recovered by a vector function from R-TAGs with repeats, gaps and swaps) while the upper ports send plain frames back with runts, FCS errors and frames to their own stations. While the traffic runs it reads port counters (low word, then high word) and family rows through ``FAMILY_SELECT``. A harness hook records every value each counter and each watched row takes in the model, and after the run each read must equal one of them, at or after the value of the previous read of that counter. A read that mixes two updates, or a snapshot that holds a frame in some of its counters only, fails. The test fails when fewer than 20 port reads or 5 snapshots fall between a counter's first and last value, and when a watched counter or row never moves. It then checks latent error resets (see below) and that counters 28 to 31 of every port read zero in both words.
+
+``top_no_buffer`` clears ``HEADROOM_CELLS``, sets ``POOL_CELLS`` to the whole buffer and holds ports 0 to 3 with ``TX_ENABLE`` clear. Every port sends 1,924-byte frames (60 cells, 15 a bank) to them until 1,088 frames are held, then port 7 sends five more. The buffer unit's spare cells (two a bank for each of the 17 channels) leave port 7's channel 32 cells a bank, so two of the five fit and three find no cell. The test marks those three, the model counts them in ``RX_FRAMES``, ``RX_BYTES`` and ``DROP_NO_BUFFER``, and the receive and drop counters of every port are compared. The held frames are never sent, so the transmit counters are not compared; a reset then clears the buffer and clean traffic ends the test with the usual checks.
+
+.. list-table:: Port counters
+   :header-rows: 1
+
+   * - n
+     - Counter
+     - Tests that move it and compare it with the model
+   * - 0, 1
+     - ``RX_FRAMES``, ``RX_BYTES``
+     - every test; ``top_stats`` while moving
+   * - 2
+     - ``RX_FCS_ERR``
+     - ``top_rx_errors``, ``top_stats``
+   * - 3
+     - ``RX_RUNT``
+     - ``top_rx_errors``, ``top_runt_storm``, ``top_host``, ``top_stats``
+   * - 4
+     - ``RX_OVERSIZE``
+     - ``top_rx_errors``, ``top_host``
+   * - 5
+     - ``RX_CODE_ERR``
+     - ``top_rx_errors``, ``top_runt_storm``
+   * - 6
+     - ``RX_PREAMBLE``
+     - ``top_rx_errors``, ``top_runt_storm``, ``top_mm_verify``
+   * - 7, 8
+     - ``TX_FRAMES``, ``TX_BYTES``
+     - every test; ``top_stats`` while moving
+   * - 9
+     - ``TX_UNDERRUN``
+     - ``top_mm_tx_fault``, where the test moves the frame cut at the fault from ``TX_FRAMES`` to ``TX_UNDERRUN`` in the model
+   * - 10
+     - ``DROP_VLAN``
+     - ``top_vlan``
+   * - 11
+     - ``DROP_NO_BUFFER``
+     - ``top_no_buffer``
+   * - 12
+     - ``DROP_ADMISSION``
+     - ``top_forwarding``
+   * - 13
+     - ``DROP_NO_DEST``
+     - ``top_vlan``, ``top_host``, ``top_stats``
+   * - 14
+     - ``DROP_LINK``
+     - ``top_link_fault``, ``top_mm_tx_fault``
+   * - 15
+     - ``HOST_TRAP``
+     - ``top_host``
+   * - 16
+     - ``DROP_FILTER``
+     - ``top_stream_filter``, ``top_stats``
+   * - 17
+     - ``DROP_GATE``
+     - ``top_stream_filter``, ``top_stream_gate``, ``top_stats``
+   * - 18
+     - ``DROP_METER``
+     - ``top_meter``, ``top_frer``, ``top_stats``
+   * - 19
+     - ``DROP_FRER``
+     - ``top_frer``, ``top_stats``
+   * - 20
+     - ``MM_ASSEMBLY_ERR``
+     - ``top_mm_rx_errors``
+   * - 21
+     - ``MM_SMD_ERR``
+     - ``top_mm_rx_errors``, ``top_egress_reset``
+   * - 22, 23
+     - ``MM_ASSEMBLY_OK``, ``MM_FRAG_RX``
+     - ``top_mm_link``
+   * - 24
+     - ``MM_FRAG_TX``
+     - ``top_mm_link``, predicted from the fragments the link partner decodes
+   * - 25
+     - ``MM_HOLD``
+     - ``top_sched_hold``
+   * - 26
+     - ``TX_OVERRUN``
+     - ``top_sched_overrun``, predicted from the frames on the line against the model's gate states
+   * - 27
+     - ``TC_NO_UPDATE``
+     - the transparent clock tests; compared at zero in every other test
+   * - 28 to 31
+     - reserved
+     - ``top_stats`` (read as zero)
+
+.. list-table:: Counter families
+   :header-rows: 1
+
+   * - Family
+     - Counters
+     - Tests that move them and compare them with the model
+   * - 0, stream filters
+     - 0 to 5
+     - ``top_stream_filter`` (0, 1, 2, 3, 5), ``top_meter`` (4), ``top_stats`` (0 to 5 while moving)
+   * - 1, flow meters
+     - 0 to 7
+     - ``top_meter``, ``top_meter_rate``, ``top_stats`` (0 to 7 while moving)
+   * - 2, recovery functions
+     - 0, 1, 2, 4
+     - ``top_frer``, ``top_stats`` (while moving)
+   * - 2, recovery functions
+     - 3, 5
+     - ``top_frer``
+   * - 2, recovery functions
+     - 6 (resets)
+     - ``top_frer``
+   * - 2, recovery functions
+     - 7 (latent error resets)
+     - ``top_stats``, against the rule and not the model
+   * - 3, sequence generation
+     - 0
+     - ``top_stream_id``, ``top_frer``, ``top_stats`` (while moving)
+
+Counters 6 and 7 of the filter family and 1 to 7 of the generator family are compared at zero wherever a row is read. The model does not follow scan visits, so it never counts latent error resets, and ``top_frer`` runs latent detection with a reset period of 0. ``top_stats`` therefore writes a latent-enabled function with a reset period of 30 ticks of 100 cycles and reads its row where the count is certain: each reset comes at the first scan visit at least the period after the one before, so between 2,901 and 4,024 cycles after it while no frame is picked. The row must show one reset 4,024 to 5,802 cycles after the write and two resets 8,048 to 8,703 cycles after it, and its other counters must match the model.
 
 Running
 =======
