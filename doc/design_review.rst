@@ -97,7 +97,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - Seven egress ports send long frames and the eighth is idle. The seven readers, started one cycle apart, use one bank in seven consecutive cycles, and an express frame for the idle port has its first cell there, so with transmitting readers ranked first its first read waits seven cycles and the frame leaves at 44 + 7 = 51 cycles.
      - high
      - Not fixed. A reader whose frame is on the wire now ranks its next frame's first cells by the words it has left, which shortens the gap between frames, but an express frame's first reads on an idle port still rank behind transmitting readers with little buffered data.
-     - no test yet; listed in the known issues
+     - ``top_express_busy_banks`` (seven long frames to idle ports started one cycle apart and a 64-byte express frame to the eighth, over every offset of the bank rotation and every first bank; listed in the known issues)
    * - E2
      - A bank's free list takes frees before returns, so a bank freed in every cycle holds back a dropped frame's returns without a bound.
      - medium

@@ -2,7 +2,7 @@
 Known issues
 ============
 
-Each entry is a feature not yet built, a target not yet met, a failing test, or a weakness found by a test, a protocol model or by reasoning, with its reason. A failing test is also listed in ``dv/known_failures.txt``; no registered test fails at present.
+Each entry is a feature not yet built, a target not yet met, a failing test, or a weakness found by a test, a protocol model or by reasoning, with its reason. A failing test is also listed in ``dv/known_failures.txt``.
 
 Features not built
 ==================
@@ -28,7 +28,7 @@ Targets not met
    * - Clock at the slow corner
      - ``make synth`` estimates the layout of the default build at 2,855 ps against 2,560 ps (1,895,777 cells, 373,543 registers). Two attempts were made on the integrated design: the first missed by 5,850 ps on the stream table hash, written as a 320-step chain, which is now a flat exclusive-or network of precomputed columns; the second misses by 295 ps on the path from the time base's fraction carry through the time step to the egress gate lists' close-time registers, and by 66 ps on the time distribution into the timestamp offset adders. Both would close by distributing a registered copy of the time from a time base that runs a cycle ahead. Before the per-stream units and the scheduler were merged the estimate was 2,574 ps, with the latest path in the egress bank read arbitration.
    * - Express latency with busy banks
-     - Seven egress ports sending long frames, started one cycle apart, can take the first-cell bank of an express frame for the idle eighth port in seven consecutive cycles, so that frame can leave 51 cycles after its last byte against 48. No top-level test makes this case yet.
+     - Seven egress ports sending long frames, started one cycle apart, can hold the banks when an express frame for the idle eighth port makes its first reads. ``top_express_busy_banks`` builds the case over every offset of the bank rotation and every first bank, and fails. The worst latency is 42 cycles from the last byte, within 48, but the express frame starts up to 16 cycles after its enqueue, and the long frames, which also start on idle ports, up to 17 cycles after theirs, against the 15 cycles of the egress scheduling rule and the 13 of the latency budget (bank read wait 1, egress 12). The 51 cycles of the review were not reached, because an express frame that waits seven cycles in the arbitration reaches the banks after the long frames' first reads.
 
 Weaknesses
 ==========
@@ -148,3 +148,9 @@ Weaknesses
      - A stream table command reads the table only in maintenance slots, so it has no time bound while frames are picked in nearly every cycle.
    * - Port fields of IP stream keys
      - Whether the UDP ports belong to an IP key is set per port, not per entry, so one port cannot hold streams identified with and without their ports.
+   * - Latent error resets in the model
+     - The reference model does not follow scan visits, so it never counts latent error resets (recovery counter 7). ``top_stats`` checks that counter against its own count from the reset rule, at read times where the count is certain, and no other test moves it.
+   * - Buffer exhaustion in the model
+     - The model does not follow buffer occupancy. ``top_no_buffer`` names the frames that find no cell from the buffer unit's spare cells (two a bank for each channel), and it reads ``RX_FRAMES`` and ``RX_BYTES`` of such a frame as counting it, which the interface reference does not state. The held frames are cleared by a reset, so their transmission is not checked.
+   * - Counter audit
+     - The table of counters and tests in the verification plan was drawn up by reading the tests and the model, not from a coverage run of the counter values.
