@@ -154,3 +154,5 @@ Weaknesses
      - The model does not follow buffer occupancy. ``top_no_buffer`` names the frames that find no cell from the buffer unit's spare cells (two a bank for each channel), and it reads ``RX_FRAMES`` and ``RX_BYTES`` of such a frame as counting it, which the interface reference does not state. The held frames are cleared by a reset, so their transmission is not checked.
    * - Counter audit
      - The table of counters and tests in the verification plan was drawn up by reading the tests and the model, not from a coverage run of the counter values.
+   * - Run time of the busy-bank and statistics tests
+     - ``top_express_busy_banks``, ``top_no_buffer`` and ``top_stats`` took about 3.5, 2.8 and 2.3 minutes under the default simulator on a shared machine, past the two minutes that most top-level tests keep to. The busy-bank sweep runs 128 trials of about 350 cycles, and the buffer fill needs 2 MiB on the receive lines.

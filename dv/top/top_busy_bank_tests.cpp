@@ -76,8 +76,6 @@ void turn_preferred_bank(Bench &bench, int port, int bank) {
 }
 
 struct Trial {
-  int offset = 0;
-  int relative_bank = 0;
   int latency = -1;
   int enqueue_offset = 0;
   int long_start_late = 0;
@@ -95,8 +93,6 @@ int express_choice_level() {
 // so that they are picked one a cycle and the express frame also waits behind them in the arbitration
 Trial run_trial(Bench &bench, bool aligned, int offset, int relative_bank) {
   Trial trial;
-  trial.offset = offset;
-  trial.relative_bank = relative_bank;
   size_t first_delivery = bench.deliveries.size();
 
   int long_bank = preferred_bank(0);

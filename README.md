@@ -35,6 +35,7 @@ The one-step transparent clock is not built yet. doc/known_issues.rst lists it w
 | Line rate, 64 to 2,000 bytes, all eight ports | no loss, no underrun, gaps of 12 bytes on average | no loss, no underrun; 1,777 gaps averaging 11.93 bytes, none outside 9 to 15 | `make test-top_line_rate` |
 | Line rate, random mix | as above | no loss, no underrun; 1,115 gaps averaging 11.98 bytes | `make test-top_line_rate` |
 | Express 64-byte latency, idle egress | at most 48 cycles from the last byte in | 34 cycles alone, 34 to 41 with eight frames ending in one cycle | `make test-top_latency` |
+| Express 64-byte latency to an idle port, seven other egress ports starting long frames | at most 48 cycles from the last byte | worst 42 over 128 trials; frames on idle ports start up to 17 cycles after their enqueue, over the 15 cycles of egress scheduling (listed in doc/known_issues.rst) | `make test-top_express_busy_banks` |
 | Preemption delay of an express frame, `ADD_FRAG_SIZE` 0, unit test | at most 160 byte times (20 cycles) | 17 cycles at every offset against preemptable frames | `make test-mac_mm` |
 | Preemption delay of an express frame, `ADD_FRAG_SIZE` 0, top level | at most 160 byte times (20 cycles) | worst 13 cycles over every offset against a 127-byte and a 1,000-byte preemptable frame | `make test-top_mm_preempt_delay` |
 | Express 64-byte latency with a preemptable frame cut around it on its ingress port, idle egress | at most 48 cycles from the last byte in | worst 34 cycles over every fragment boundary of a 400-byte frame | `make test-top_mm_preempt_delay` |
