@@ -211,7 +211,7 @@ int sweep(Bench &bench, bool aligned) {
   }
   printf("  enqueue offset from the first long frame (bank +0):");
   for (const Trial &trial : table[0]) printf(" %d", trial.enqueue_offset);
-  printf("\n  long frames started up to %d cycles later than one cycle apart, at most %d cycles after their enqueue",
+  printf("\n  long frames: start at most %d cycles later than one cycle apart and %d cycles after the enqueue",
          late, slowest_long);
   printf("\nbusy bank, %s long frames: worst express latency %d cycles (bound %d), worst enqueue to start %d "
          "cycles (bound %d)\n",

@@ -1363,12 +1363,13 @@ void test_stats(Bench &bench) {
   admin_gate(bench, 0, true);
   admin_gate(bench, 1, false);
 
-  // four streams into the upper ports: metered with an SDU limit, gated shut, numbered, and recovered
-  const int metered_port = 0, gated_port = 1 % NUM_PORTS, numbered_port = 2 % NUM_PORTS, recovered_port = 3 % NUM_PORTS;
+  // four streams from ports 0 to 3 into the upper ports: metered with an SDU limit, gated shut, numbered, and
+  // recovered
+  const int streams = 4;
   const int upper = NUM_PORTS / 2;
   const uint32_t meter = 1, sdu_limit = 1000;
   const uint32_t generator = 2, recovery = 3;
-  for (int port : {metered_port, gated_port, numbered_port, recovered_port}) id_port(bench, port, KEY_NULL);
+  for (int port = 0; port < streams; port++) id_port(bench, port, KEY_NULL);
   write_meter(bench, meter, rate_field(2e9), rate_field(3e9), 4000, 4000, 0);
   write_filter(bench, 1, sdu_limit, 0, static_cast<int>(meter));
   write_filter(bench, 2, 0, 1);
@@ -1376,7 +1377,7 @@ void test_stats(Bench &bench) {
   write_filter(bench, 4, 0, 0);
   write_recovery(bench, recovery, false, 8);
   std::vector<uint64_t> destinations;
-  for (int k = 0; k < 4; k++) {
+  for (int k = 0; k < streams; k++) {
     uint64_t destination = station_mac(upper + k % upper, 1);
     destinations.push_back(destination);
     bench.add_static(destination, 1, static_cast<uint16_t>(1u << (upper + k % upper)));
@@ -1406,12 +1407,10 @@ void test_stats(Bench &bench) {
   int number = 0;
   const int frames = 120;
   for (int k = 0; k < frames; k++) {
-    int streams[] = {metered_port, gated_port, numbered_port, recovered_port};
-    for (int s = 0; s < 4 && s < NUM_PORTS; s++) {
-      int port = streams[s];
-      if (s > 0 && port == streams[0]) continue;
-      std::vector<uint8_t> data = udp_frame(destinations[s], station_mac(port), any_length(bench.random) - FCS, next_id++);
-      if (s == 3) {
+    for (int port = 0; port < streams; port++) {
+      std::vector<uint8_t> data =
+          udp_frame(destinations[port], station_mac(port), any_length(bench.random) - FCS, next_id++);
+      if (port == 3) {
         int draw = percent(bench.random);
         number += draw < 15 ? 0 : draw < 25 ? 2 : draw < 30 ? -1 : 1;
         number = std::max(number, 0);
