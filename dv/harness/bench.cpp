@@ -198,6 +198,7 @@ void Bench::tick() {
   reset_first_cycle = false;
   if (!in_reset) cycle++;
   total_cycles++;
+  if (on_tick) on_tick();
   if (total_cycles > watchdog_) fatal("watchdog: test still running after " + std::to_string(watchdog_) + " cycles");
   if (context_->gotFinish())
     fatal("simulation stopped by $finish or a failed assertion at cycle " + std::to_string(cycle) +
@@ -474,6 +475,7 @@ void Bench::on_gmii_end(const GmiiSent &end) {
   rx.bad_preamble = frame.bad_preamble_index >= 0;
   rx.code_error = frame.error_char_index >= 0 || frame.no_terminate;
   rx.bad_fcs = frame.bad_fcs;
+  rx.no_buffer = frame.no_buffer;
   model.receive(rx);
   gmii_frames_.erase(found);
 }
