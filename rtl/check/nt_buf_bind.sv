@@ -21,6 +21,15 @@ module nt_buf_bind;
       .next_bank      (next_bank)
   );
 
+  bind nt_buf_bank nt_buf_bank_check #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) bank_check (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .write_req  (write_req),
+      .write_grant(write_grant)
+  );
+
   bind nt_buf_write nt_buf_write_check #(
       .CELL_FIFO_DEPTH(CELL_FIFO_DEPTH),
       .PENDING_DEPTH  (PENDING_DEPTH),
