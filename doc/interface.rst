@@ -222,7 +222,7 @@ Ingress processing
 
 Each port has two receive channels, express and preemptable, and the host has one. Channel ``2p`` is the express channel of port ``p``, channel ``2p + 1`` its preemptable channel, and channel ``2 * NUM_PORTS`` the host. A preemptable frame arrives on the preemptable channel only while the port's MAC merge sublayer is enabled (see MAC merge sublayer); otherwise every frame of a port arrives on its express channel.
 
-The end of a frame of 64 bytes or more makes one request to the classification pipeline exactly five cycles (``RX_REQ_LATENCY``) after the cycle that holds its terminate character; the host channel makes its request five cycles after the cycle in which ``tlast`` is accepted. A channel queues up to two requests. The pipeline takes one request a cycle and picks by these rules, in order:
+The end of a frame of 64 bytes or more makes one request to the classification pipeline exactly five cycles (``RX_REQ_LATENCY``) after the cycle that holds its terminate character; the host channel makes its request five cycles after the cycle in which ``tlast`` is accepted. A channel queues up to two requests. This is enough because every request is picked no later than 18 cycles after it is made, provided that the requests of each port, its two channels together, and those of the host are at least 10 cycles apart. Frames that keep the receive gap of five bytes and, with preemption, a last fragment of at least 64 bytes give that spacing. The pipeline takes one request a cycle and picks by these rules, in order:
 
 1. a request that has waited 16 cycles or more (``ARB_AGE_LIMIT``), oldest first;
 2. a request of an express channel, oldest first;

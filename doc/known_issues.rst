@@ -14,8 +14,8 @@ Features not built
      - State
    * - One-step transparent clock
      - Correction fields pass unchanged, and residence time is not measured.
-   * - ``make coverage``, ``make formal`` and ``make pnr``
-     - Not provided yet, so no coverage, proof or layout figure is claimed. ``make synth`` gives the synthesis figure of the default build.
+   * - ``make coverage`` and ``make pnr``
+     - Not provided yet, so no coverage or layout figure is claimed. ``make synth`` gives the synthesis figure of the default build. ``make formal`` proves only the arbitration properties listed in the test plan.
 
 Targets not met
 ===============
@@ -53,9 +53,9 @@ Weaknesses
    * - Simulator builds under heavy load
      - A build of the second simulator once ended without its executable and with exit status 0 while three full test runs shared the machine, so its test failed on the missing file. ``tools/sim2_verilate`` runs such a build once more; the cause in the simulator's build self-check is not known.
    * - Two-entry channel request queue
-     - A channel can make a request every 10.5 cycles at most and a request can wait up to 32 cycles, so the depth is not shown sufficient by argument. The ingress checker asserts that no queue overflows, and no test has tripped it.
+     - The queue is shown sufficient by a counting argument (every request picked within 18 cycles) from the pick properties that ``make formal`` proves and from a request spacing of 10 cycles a port and for the host. A proof of queues and arbiter together did not finish: pdr ran 15 minutes on the four-port build without an answer, and a bounded check reached 26 cycles in 10 minutes. A preemptable frame dropped in reassembly makes its request when the drop is seen, which can come within 10 cycles of the port's previous request, and the argument does not cover it. The ingress checker asserts that no queue overflows, and no test has tripped it.
    * - Cell write bound
-     - The bound of 16 cycles from a frame's handle to its last cell write, on which the cell FIFO depth rests, is asserted and measured (15 cycles with every channel ending in one cycle), not proved. The bank imbalance allowed for in the headroom (256 cells a bank) is likewise assumed; the tests saw 34.
+     - The bound of 16 cycles from a cell's push to its write, on which the cell FIFO depth rests, is asserted and measured (14 cycles with every channel ending in one cycle, ``make test-buffer``), not proved. ``make formal`` proves only that a bank grants an offered cell within 16 cycles; a cell further back waits for the cells ahead of it, and the bank load is not part of any proof.
    * - Transmit gap after a short last cell
      - The egress reader offers the next frame within two cycles of the MAC's last slot at line rate in every test. A reader whose frame is on the wire ranks its next frame's first cells by the words it has left, so they compete with other readers' urgent cells, but the bound still rests on the grant coming within about three cycles, which is measured, not proved.
    * - Bank read wait in the four-port build
@@ -148,3 +148,5 @@ Weaknesses
      - A stream table command reads the table only in maintenance slots, so it has no time bound while frames are picked in nearly every cycle.
    * - Port fields of IP stream keys
      - Whether the UDP ports belong to an IP key is set per port, not per entry, so one port cannot hold streams identified with and without their ports.
+   * - Bank imbalance
+     - The headroom allows 256 cells of imbalance a bank, but the first-bank rule bounds no imbalance, because cells stripe over every bank and the egress ports decide which frames stay. Two-cell frames sent to blocked ports in step with the first-bank choice, half of them freed later, leave one bank 4,096 cells above the mean with reset thresholds, and longer frames then exhaust that bank with about 12,000 cells of the pool free. The case was found by reasoning and has not been run. The buffer tests measured at most 39 cells on their own traffic (``make test-buffer``).

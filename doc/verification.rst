@@ -305,6 +305,37 @@ Every test below runs on its own seed, checks every frame at every egress port a
 
 Port counters 16 to 19 are checked at the end of every test above: ``DROP_FILTER`` and ``DROP_GATE`` are reached in ``top_stream_filter`` and ``top_stream_gate``, ``DROP_METER`` in ``top_meter`` and ``top_frer``, and ``DROP_FRER`` in ``top_frer``. Every family is read in ``top_stream_reset``: filters in every test, meters in ``top_meter`` and ``top_meter_rate``, recovery functions and generators in ``top_frer``.
 
+Formal proofs
+=============
+
+``make formal`` runs one SymbiYosys job a property group, on the module that holds the property, with the environment stated as assumptions in a wrapper under ``dv/formal``. Every property is an immediate assertion over the design's signals and the wrapper's registers, and every job proves it for all reachable states. A job passes only on a proof, and a counterexample, an error, an undecided result or its time limit (``FORMAL_TIME_LIMIT``, 900 s) fails it. The times below are wall-clock times of single runs, two jobs at a time on a shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Module
+     - Properties
+     - Assumptions
+     - Engine
+     - Time
+   * - ``buf_arb-ports8``, ``buf_arb-ports4``
+     - ``nt_buf_arb`` with 17 and 9 requesters
+     - at most one grant a cycle, a grant only to a requester, a grant in every cycle with a request, and every request granted within ``N - 1`` cycles of waiting
+     - reset in the first cycle; a request stays raised until its grant
+     - ``abc pdr``
+     - 12 s, 3 s
+   * - ``ingress_arb-ports8``, ``ingress_arb-ports4``
+     - ``nt_ingress_arb`` with 17 and 9 channels
+     - the pick is one-hot, valid and present whenever a request is, carries the picked channel's request, and beats every other valid request by the rules of the interface reference (aged at an age of ``ARB_AGE_LIMIT``, then express, then age, then the lower channel), with age taken from the arbiter's cycle counter
+     - reset in the first cycle; any requests and arrivals in every cycle
+     - induction with ``smtbmc bitwuzla``, depth 2
+     - 410 s, 40 s
+
+The arbiter's 8-bit cycle counter is cut to a free value in every cycle of the ``ingress_arb`` jobs. That covers every count it can reach, and the pick depends on nothing else held in the arbiter, so the proof covers one cycle of its logic for all inputs. Without the cut, ``abc pdr`` took 191 s on the four-port build and had not finished the eight-port build after 10 minutes. A planted fault (aging at an age above ``ARB_AGE_LIMIT`` in place of at it) fails ``ingress_arb-ports4``, and a round robin that passes over the requester after each winner fails ``buf_arb-ports8``. Both faults were applied to copies.
+
+These proofs are the lemmas under two bounds of the buffer and ingress units: the wait of a cell offered to a bank, and the 18-cycle pick bound from which the two-entry request queue follows by the counting argument in the ingress unit document. Neither bound is proved as a whole. ``dv/formal/ingress_queue.sby`` holds the request queues and the arbiter together with the request spacing as an assumption, but it is not part of ``make formal``: pdr ran 15 minutes on the four-port build without an answer, and a bounded check reached 26 cycles in 10 minutes. ``nt_buf_bank_check`` asserts the bank write properties in every simulation. Of the pick properties only the one-hot pick, the valid pick and the pick in every cycle with a request are asserted in simulation (``nt_classify_arb_check``).
+
 Running
 =======
 

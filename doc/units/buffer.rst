@@ -49,7 +49,9 @@ Every channel offers the cell at the head of its FIFO to that cell's bank, and t
 
 The cell FIFO holds eight cells. The bound rests on two facts. First, beats arrive at most one a cycle and a cell holds four beats, so a channel pushes at most two cells in one cycle (when a frame reaches 60 bytes), at most one in the next cycle, and otherwise at most one in four cycles. Second, every cell is written within 16 cycles of its push (``cell_written_in_time``). In any 16 cycles a channel therefore pushes at most 2 + 1 + 16 / 4 = 7 cells, fewer than eight. ``cell_fifo_never_full`` checks that no cell is ever refused for lack of FIFO room.
 
-The 16-cycle write bound is checked, not proved. Round robin grants an offered cell within ``NUM_CHANNELS - 1`` cycles, and the bank load at line rate is at most 2.25 cells a cycle against four write ports (1.25 against two in the four-port build), so queues stay short. The worst case is many channels ending short frames in one cycle. With 17 channels ending three-cell frames together, up to 13 cells meet at one bank. The longest waits measured from push to write are in the results table below.
+Each bank's round robin grants a cell that stays offered within ``NUM_CHANNELS - 1`` cycles of its first offer, 16 cycles in the eight-port build and 8 in the four-port build. A channel keeps its head cell, and the cell behind it when that one goes to another bank, offered until the grant, so each of these two cells is written within that bound. ``make formal`` proves the round-robin part on ``nt_buf_arb`` (jobs ``buf_arb-ports8`` and ``buf_arb-ports4``). The only assumption is that a request, once raised, stays until its grant.
+
+The 16-cycle bound from push to write is not proved. A cell further back in the FIFO is offered only when the cells ahead of it have been written, so its wait adds the waits ahead of it, and a bound needs the load on each bank as well. At line rate that load is at most 2.25 cells a cycle against four write ports (1.25 against two in the four-port build), so queues stay short. The worst case is many channels ending short frames in one cycle. With 17 channels ending three-cell frames together, up to 13 cells meet at one bank. The longest waits measured from push to write are in the results table below, and ``cell_written_in_time`` asserts the bound in every test.
 
 Free list
 =========
@@ -112,7 +114,9 @@ The pool never exceeds ``65,536 - HEADROOM_CELLS``, because both rules check it.
 
 ``HEADROOM_CELLS >= P + NUM_BANKS * I``
 
-where P is the most cells outside the pool and I the largest difference between a bank's use and the mean use of all banks. P is 17 x 128 + 17 x 4 x 2 = 2,312 cells in the eight-port build and 9 x 128 + 9 x 2 x 2 = 1,188 in the four-port build. I is not bounded by proof. The first-bank rule keeps banks within one 64-cell unit of each other as long as new frames arrive, and the imbalance test (below) measured the largest spread. Taking I = 256 gives 3,336 cells in the eight-port build and 1,700 in the four-port build, within the reset value of 4,096.
+where P is the most cells outside the pool and I the largest difference between a bank's use and the mean use of all banks. P is 17 x 128 + 17 x 4 x 2 = 2,312 cells in the eight-port build and 9 x 128 + 9 x 2 x 2 = 1,188 in the four-port build. Taking I = 256 gives 3,336 cells in the eight-port build and 1,700 in the four-port build, within the reset value of 4,096. The largest imbalance measured by the buffer tests, 39 cells, is in the results table below.
+
+The first-bank rule does not bound I, and no choice of first bank can. Cells stripe over the banks from the first bank, so a frame of a multiple of four cells adds one cell to every bank wherever it starts, and which frames stay in the buffer is decided by the egress ports, not by the rule. Take one channel sending two-cell frames while the banks are even, so that their first banks follow its preferred bank 0, 1, 2, 3. Sent to blocked ports in the order A, B, B, A, they keep the banks even. Once port B is released, every frame left from port A holds a cell in bank 0 and half of them hold one in bank 1 or bank 3, so bank 0 holds twice the mean. In the eight-port build, with four such pairs of ports filled to their 2,048 descriptors, bank 0 stands 4,096 cells above the mean. Later frames of 64 cells to other blocked ports then fill bank 0 with about 12,000 cells of the pool still free, and every further frame is refused (``nobuf``) with reset thresholds. This case was found by reasoning and has not been run. A bound would need a rule that limits each bank's own use, such as an admission check on the fullest bank.
 
 Reads
 =====
@@ -148,7 +152,7 @@ The testbench ``tb_nt_buffer`` drives ``nt_buffer``'s interfaces directly. A beh
      - floods to every port, ports 1 and 8 blocked for a time, tight class and port limits, descriptor shortage on ports 0 and 2
      - every answer matches the prediction (partial multicast admission) and all counts return to zero
 
-The results below are from ``make test-buffer`` (eight ports) and ``make test-buffer4`` (four ports) with ``TEST_SEED=1``. Seeds 2 to 5 pass as well. The wait is the longest time from a cell's push to its write, and the imbalance the largest difference between two banks' free counts.
+The results below are from ``make test-buffer`` (eight ports) and ``make test-buffer4`` (four ports) with ``TEST_SEED=1`` under the default simulator. The wait is the longest time from a cell's push to its write, and the imbalance the largest difference between two banks' free counts.
 
 .. list-table::
    :header-rows: 1
@@ -159,35 +163,36 @@ The results below are from ``make test-buffer`` (eight ports) and ``make test-bu
      - Wait, four ports
      - Imbalance, four ports
    * - random
-     - 8
-     - 27
      - 7
-     - 17
+     - 22
+     - 7
+     - 11
    * - align
+     - 14
      - 15
-     - 17
      - 9
      - 4
    * - line
      - 7
-     - 5
-     - 7
      - 4
+     - 7
+     - 5
    * - imbalance
      - 7
-     - 22
+     - 39
      - 3
-     - 4
+     - 3
    * - flood
-     - 12
-     - 34
+     - 11
+     - 37
      - 5
-     - 15
+     - 18
 
 In the first six frames of the align scenario 17 frames end in every cycle of ten, which is more than the pipeline takes, so 138 of their verdicts come later than 50 cycles after ``eop`` in the eight-port build. That phase goes beyond line rate on purpose and is kept as a stress of the write path.
 
 Limitations
 ===========
 
-* The write bound of the specification (data and links written no later than 8 cycles after the handle, 9 cycles after the push of the last cells) holds at line rate (7 cycles in the line scenario) but not when all 17 channels end three-cell frames together (15 cycles in the align scenario). All writes still end before the earliest verdict, 18 cycles after ``eop``.
-* The bank imbalance figure I is measured, not proved.
+* The write bound of the specification (data and links written no later than 8 cycles after the handle, 9 cycles after the push of the last cells) holds at line rate (7 cycles in the line scenario) but not when all 17 channels end three-cell frames together (14 cycles in the align scenario). All writes still end before the earliest verdict, 18 cycles after ``eop``.
+* The 16-cycle bound from push to write, on which the cell FIFO depth rests, is asserted and measured, not proved. Only each bank's grant of an offered cell is proved.
+* The bank imbalance I is not bounded by the first-bank rule, so the headroom formula does not keep allocation from failing under every traffic pattern (see Headroom).

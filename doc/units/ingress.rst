@@ -112,7 +112,25 @@ Cycle E below is the cycle of a channel's eop beat.
    * - until ``ready``
      - the request stays at the head of the queue
 
-``arrival`` is the value of the cycle counter in cycle E + 2, the cycle the request is made. The counter is zero in the first cycle after reset. ``port`` is the channel number halved, or 8 for the host channel, and ``preemptable`` is set on odd channels. The queue holds two requests. It relies on the arbitration bound of the pipeline and never drops one, and a bound checker asserts that no request arrives while it is full.
+``arrival`` is the value of the cycle counter in cycle E + 2, the cycle the request is made. The counter is zero in the first cycle after reset. ``port`` is the channel number halved, or 8 for the host channel, and ``preemptable`` is set on odd channels.
+
+Request queue
+-------------
+
+The queue holds two requests and never refuses one, because every request is picked no later than 18 cycles after it is made. A channel's requests are at least 10 cycles apart and each is written one cycle before it is made, so the second request written after a request made in cycle t0 is written in cycle t0 + 19 or later, when the first has left. The bound holds under these assumptions on the requests, which follow from the interface reference:
+
+* Two requests of one port, on either of its channels, are made at least 10 cycles apart. A frame that makes a request has 64 bytes or more, its terminate comes at least 72 bytes after its start character, the start character lies in lane 0 or 4, and the next start follows a gap of at least five bytes. Over the eight lane positions of a terminate, the next terminate then falls at least 10 cycles later, and every request comes exactly five cycles after its terminate. With preemption the same holds for the last fragment of a preemptable frame, which carries at least 60 bytes and the FCS.
+* Two requests of the host channel are made at least 10 cycles apart, because a frame of 60 bytes or more takes ten words with its prefix and ``s_axis`` takes one word a cycle.
+* The pipeline picks by the rules of the interface reference, takes exactly one request in every cycle in which any channel holds one, and counts age from ``arrival``. ``make formal`` proves these properties of ``nt_ingress_arb`` (jobs ``ingress_arb-ports8`` and ``ingress_arb-ports4``).
+
+The bound then follows by counting. Take a request R made in cycle t0 and still waiting at the end of cycle t0 + 18, and let t1 be the first cycle of the busy period that holds t0. Every cycle from t1 to t0 + 18 picks a request other than R. From cycle t0 + 16 R is aged, and so is the older head of its channel if R is not at the head, so the picks in cycles t0 + 16 to t0 + 18 are aged requests older than R, made no later than t0. Every other pick is made no later than its own cycle.
+
+* All t0 + 19 - t1 picks and R are made in the n = t0 + 16 - t1 cycles from t1 to t0 + 15, with n of 16 or more. A source (a port or the host) makes at most ceil(n / 10) requests in n cycles, and R's source has R at t0, so at most 8 ceil(n / 10) + 2 + floor((n - 16) / 10) requests fit. That is n + 4 or more only for n of 21, 22 and 31.
+* The picks in cycles t1 to t0 and the three after t0 + 15 are n - 12 requests other than R, all made in the n - 15 cycles from t1 to t0. Those cycles hold at most 8 of them for n of 21 and 22, and 17 for n of 31.
+
+Neither count can be met, so R is picked by cycle t0 + 18. The four-port build, with five sources, never reaches n + 4 in the first count.
+
+The assumptions fail for a preemptable frame dropped in reassembly. It makes its request when the drop is seen (a new start fragment or a link fault), which can fall within 10 cycles of the port's request before it, and the bound is not proved for that case. ``nt_ingress_check`` asserts that no request is written into a full queue in every test.
 
 Host port
 =========
