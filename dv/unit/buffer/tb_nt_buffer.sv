@@ -2,7 +2,8 @@ module tb_nt_buffer
   import nt_pkg::*;
 #(
     parameter int NUM_PORTS  = 8,
-    parameter int RUN_CYCLES = 20000
+    parameter int RUN_CYCLES = 20000,
+    parameter bit STRIPE     = 1'b0
 );
 
   localparam int NUM_BANKS = NUM_PORTS / 2;
@@ -17,6 +18,11 @@ module tb_nt_buffer
   localparam int HOLD_VERDICT_CYCLES = 1500;
   localparam int CLASSIFY_LATENCY = ADMIT_LATENCY;
   localparam int SPARE_DEPTH = 2;
+  localparam int STRIPE_SHORT_FRAMES = 1024;
+  localparam int STRIPE_RELEASE = 12000;
+  localparam int STRIPE_LONG_START = 32000;
+  localparam int STRIPE_LONG_CELLS = 60;
+  localparam int STRIPE_RUN = 62000;
 
   typedef enum int {
     SCEN_RANDOM,
@@ -24,7 +30,8 @@ module tb_nt_buffer
     SCEN_IMBALANCE,
     SCEN_FLOOD,
     SCEN_LINE,
-    SCEN_HOLD
+    SCEN_HOLD,
+    SCEN_STRIPE
   } scenario_e;
 
   typedef struct {
@@ -216,6 +223,7 @@ module tb_nt_buffer
   int free_queue[NUM_BANKS][$];
   int credit_queue[NUM_CHANNELS][$];
   int arb_start;
+  int stripe_count[NUM_CHANNELS];
 
   // scenario hooks
   function automatic void scenario_frame(int c, output int length, output rx_err_e err,
@@ -250,6 +258,21 @@ module tb_nt_buffer
         length = 1500;
         dest[(c/2+1)%NUM_PORTS] = 1'b1;
         gap = line_gap(length);
+      end
+      // short frames follow the channel's preferred first bank, so the frames kept on port 1
+      // are those that start in the first or the last bank; long frames fill every bank alike
+      SCEN_STRIPE: begin
+        if (stripe_count[c] < STRIPE_SHORT_FRAMES) begin
+          q = (c / 2 + stripe_count[c]) % NUM_BANKS;
+          length = 2 * CELL_BYTES;
+          dest[(q==0||q==NUM_BANKS-1)?1 : 2] = 1'b1;
+          stripe_count[c]++;
+        end else begin
+          length = STRIPE_LONG_CELLS * CELL_BYTES;
+          dest[3] = 1'b1;
+          conforming = 1'b1;
+          gap = line_gap(length);
+        end
       end
       SCEN_FLOOD: begin
         length = ($urandom_range(0, 3) == 0) ? rand_range(600, MAX_STORED) : rand_range(60, 300);
@@ -298,6 +321,9 @@ module tb_nt_buffer
       SCEN_IMBALANCE: return c % 2 == 0 && (c < 2 * (NUM_PORTS - 2) || c == 2 * (NUM_PORTS - 1));
       SCEN_FLOOD: return c % 2 == 0;
       SCEN_HOLD: return c == 0;
+      SCEN_STRIPE:
+      return c % 2 == 0 && c < HOST_CHANNEL &&
+          (stripe_count[c] < STRIPE_SHORT_FRAMES || cycle >= STRIPE_LONG_START);
       default: return 1'b1;
     endcase
   endfunction
@@ -394,6 +420,13 @@ module tb_nt_buffer
           frames_nobuf++;
           if (frames[id].conforming) begin
             conforming_lost++;
+            if (conforming_lost == 1) begin
+              $display("  first conforming frame without buffer at cycle %0d: pool %0d of %0d",
+                       cycle, pool_now, int'(cfg.pool_cells));
+              for (int b = 0; b < NUM_BANKS; b++) begin
+                $display("  bank %0d: %0d free cells", b, free_count_now[b]);
+              end
+            end
             fail($sformatf("frame %0d of a conforming stream found no buffer", id));
           end
         end else if (int'(handle.cells) != frames[id].cells) begin
@@ -800,6 +833,11 @@ module tb_nt_buffer
       SCEN_IMBALANCE: begin
         port_blocked[3] = cycle < run_cycles;
       end
+      SCEN_STRIPE: begin
+        port_blocked[1] = cycle < run_cycles;
+        port_blocked[2] = cycle < STRIPE_RELEASE;
+        port_blocked[3] = cycle < run_cycles;
+      end
       SCEN_FLOOD: begin
         port_blocked[1] = cycle < run_cycles / 2;
         port_blocked[HOST_PORT] = cycle < run_cycles * 3 / 4;
@@ -993,6 +1031,9 @@ module tb_nt_buffer
     for (int q = 0; q < MAX_DEST; q++) begin
       port_blocked[q] = 1'b0;
     end
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      stripe_count[c] = 0;
+    end
   endtask
 
   function automatic int longest_return_wait();
@@ -1012,12 +1053,16 @@ module tb_nt_buffer
       "imbalance": scenario = SCEN_IMBALANCE;
       "flood": scenario = SCEN_FLOOD;
       "hold": scenario = SCEN_HOLD;
+      "stripe": scenario = SCEN_STRIPE;
       default: scenario = SCEN_RANDOM;
     endcase
     full_rate_frees = name == "frees";
     hold_seen = '{default: '0};
     run_cycles = cycles;
     drain_cycles = (scenario == SCEN_IMBALANCE || scenario == SCEN_FLOOD) ? 80000 : 20000;
+    if (scenario == SCEN_STRIPE) begin
+      drain_cycles = 150000;
+    end
     reset_cycle = (scenario == SCEN_RANDOM) ? run_cycles * 2 / 5 : -1;
     watchdog_cycles = run_cycles + drain_cycles + 1000;
     clear_stats();
@@ -1122,13 +1167,17 @@ module tb_nt_buffer
   initial begin
     failed_scenarios = 0;
     rst_n = 1'b0;
-    run_scenario("random", RUN_CYCLES);
-    run_scenario("align", RUN_CYCLES);
-    run_scenario("line", RUN_CYCLES);
-    run_scenario("imbalance", 3 * RUN_CYCLES);
-    run_scenario("flood", 2 * RUN_CYCLES);
-    run_scenario("hold", RUN_CYCLES);
-    run_scenario("frees", RUN_CYCLES);
+    if (STRIPE) begin
+      run_scenario("stripe", STRIPE_RUN);
+    end else begin
+      run_scenario("random", RUN_CYCLES);
+      run_scenario("align", RUN_CYCLES);
+      run_scenario("line", RUN_CYCLES);
+      run_scenario("imbalance", 3 * RUN_CYCLES);
+      run_scenario("flood", 2 * RUN_CYCLES);
+      run_scenario("hold", RUN_CYCLES);
+      run_scenario("frees", RUN_CYCLES);
+    end
     if (failed_scenarios != 0) begin
       $fatal(1, "FAIL: %0d scenarios", failed_scenarios);
     end
