@@ -42,7 +42,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - Two-cell frames alternating between a congested port and another port, with fixed bank rotation, put every frame of the congested port in two banks, which run out while the pool has room, and an unrelated stream loses frames.
      - high
      - The first cell of each frame comes from the bank with the most free cells, and the headroom allows 256 cells of imbalance a bank.
-     - ``buffer`` and ``buffer4`` (imbalance scenario, conforming stream loses nothing); the rule does not bound the imbalance of every traffic pattern (Known issues, "Bank imbalance")
+     - ``buffer`` and ``buffer4`` (imbalance scenario, conforming stream loses nothing); ``buffer_stripe`` fails, because the rule does not bound the imbalance of every traffic pattern (Known issues, "Bank imbalance")
    * - R7
      - With cell k linked to cell k + 1 a reader has one read in flight and fetches a cell every three cycles or more against a drain of one every four, and express-first arbitration served a transmitting preemptable reader last.
      - high

@@ -2,7 +2,7 @@
 Known issues
 ============
 
-Each entry is a feature not yet built, a target not yet met, a failing test, or a weakness found by a test, a protocol model or by reasoning, with its reason. A failing test is also listed in ``dv/known_failures.txt``; no registered test fails at present.
+Each entry is a feature not yet built, a target not yet met, a failing test, or a weakness found by a test, a protocol model or by reasoning, with its reason. A failing test is also listed in ``dv/known_failures.txt``. One registered test fails at present, ``buffer_stripe`` (Bank imbalance).
 
 Features not built
 ==================
@@ -149,4 +149,4 @@ Weaknesses
    * - Port fields of IP stream keys
      - Whether the UDP ports belong to an IP key is set per port, not per entry, so one port cannot hold streams identified with and without their ports.
    * - Bank imbalance
-     - The headroom allows 256 cells of imbalance a bank, but the first-bank rule bounds no imbalance, because cells stripe over every bank and the egress ports decide which frames stay. Two-cell frames sent to blocked ports in step with the first-bank choice, half of them freed later, leave one bank 4,096 cells above the mean with reset thresholds, and longer frames then exhaust that bank with about 12,000 cells of the pool free. The case was found by reasoning and has not been run. The buffer tests measured at most 39 cells on their own traffic (``make test-buffer``).
+     - The headroom allows 256 cells of imbalance a bank, but the first-bank rule bounds no imbalance, because cells stripe over every bank and the egress ports decide which frames stay. ``make test-buffer_stripe`` keeps the two-cell frames that start in the first and last banks on a blocked port and frees the others, then sends 60-cell frames. Bank 0 runs out with the pool at 57,152 of 61,440 cells and 4,072 cells free in bank 2, and later frames are refused. The test is listed as a known failure. A bound needs a rule on each bank's own use, such as an admission check on the fullest bank.

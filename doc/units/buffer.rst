@@ -116,7 +116,7 @@ The pool never exceeds ``65,536 - HEADROOM_CELLS``, because both rules check it.
 
 where P is the most cells outside the pool and I the largest difference between a bank's use and the mean use of all banks. P is 17 x 128 + 17 x 4 x 2 = 2,312 cells in the eight-port build and 9 x 128 + 9 x 2 x 2 = 1,188 in the four-port build. Taking I = 256 gives 3,336 cells in the eight-port build and 1,700 in the four-port build, within the reset value of 4,096. The largest imbalance measured by the buffer tests, 39 cells, is in the results table below.
 
-The first-bank rule does not bound I, and no choice of first bank can. Cells stripe over the banks from the first bank, so a frame of a multiple of four cells adds one cell to every bank wherever it starts, and which frames stay in the buffer is decided by the egress ports, not by the rule. Take one channel sending two-cell frames while the banks are even, so that their first banks follow its preferred bank 0, 1, 2, 3. Sent to blocked ports in the order A, B, B, A, they keep the banks even. Once port B is released, every frame left from port A holds a cell in bank 0 and half of them hold one in bank 1 or bank 3, so bank 0 holds twice the mean. In the eight-port build, with four such pairs of ports filled to their 2,048 descriptors, bank 0 stands 4,096 cells above the mean. Later frames of 64 cells to other blocked ports then fill bank 0 with about 12,000 cells of the pool still free, and every further frame is refused (``nobuf``) with reset thresholds. This case was found by reasoning and has not been run. A bound would need a rule that limits each bank's own use, such as an admission check on the fullest bank.
+The first-bank rule does not bound I, and no choice of first bank can. Cells stripe over the banks from the first bank, so a frame of a multiple of four cells adds one cell to every bank wherever it starts, and which frames stay in the buffer is decided by the egress ports, not by the rule. ``make test-buffer_stripe`` shows it in the eight-port build. Eight channels send 1,024 two-cell frames each while the banks are even, so every frame starts in its channel's preferred bank. The frames that start in the first or the last bank go to one blocked port and the others to a second blocked port. Once the second port is released, the first port's frames hold 4,096 cells of bank 0, 2,048 of banks 1 and 3 and none of bank 2. Frames of 60 cells to a third blocked port then empty bank 0 with the pool at 57,152 of 61,440 cells and 4,072 cells free in bank 2, and every later frame is refused (``nobuf``). In the bridge a port holds at most 2,048 frames, so the same traffic takes two ports in place of each. The test fails and is listed as a known failure. A bound would need a rule that limits each bank's own use, such as an admission check on the fullest bank.
 
 Reads
 =====
@@ -151,6 +151,9 @@ The testbench ``tb_nt_buffer`` drives ``nt_buffer``'s interfaces directly. A beh
    * - flood
      - floods to every port, ports 1 and 8 blocked for a time, tight class and port limits, descriptor shortage on ports 0 and 2
      - every answer matches the prediction (partial multicast admission) and all counts return to zero
+   * - stripe (``make test-buffer_stripe`` only)
+     - two-cell frames sent to two blocked ports by their first bank, one port released, then 60-cell frames to a third blocked port
+     - no frame of the 60-cell stream is refused; fails (see Headroom)
 
 The results below are from ``make test-buffer`` (eight ports) and ``make test-buffer4`` (four ports) with ``TEST_SEED=1`` under the default simulator. The wait is the longest time from a cell's push to its write, and the imbalance the largest difference between two banks' free counts.
 
@@ -195,4 +198,4 @@ Limitations
 
 * The write bound of the specification (data and links written no later than 8 cycles after the handle, 9 cycles after the push of the last cells) holds at line rate (7 cycles in the line scenario) but not when all 17 channels end three-cell frames together (14 cycles in the align scenario). All writes still end before the earliest verdict, 18 cycles after ``eop``.
 * The 16-cycle bound from push to write, on which the cell FIFO depth rests, is asserted and measured, not proved. Only each bank's grant of an offered cell is proved.
-* The bank imbalance I is not bounded by the first-bank rule, so the headroom formula does not keep allocation from failing under every traffic pattern (see Headroom).
+* The bank imbalance I is not bounded by the first-bank rule, so the headroom formula does not keep allocation from failing under every traffic pattern. ``make test-buffer_stripe`` fails on it (see Headroom).
