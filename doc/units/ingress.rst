@@ -123,7 +123,7 @@ The queue holds two requests and never refuses one, because every request is pic
 * Two requests of the host channel are made at least 10 cycles apart, because a frame of 60 bytes or more takes ten words with its prefix and ``s_axis`` takes one word a cycle.
 * The pipeline picks by the rules of the interface reference, takes exactly one request in every cycle in which any channel holds one, and counts age from ``arrival``. ``make formal`` proves these properties of ``nt_ingress_arb`` (jobs ``ingress_arb-ports8`` and ``ingress_arb-ports4``).
 
-The bound then follows by counting. Take a request R made in cycle t0 and still waiting at the end of cycle t0 + 18, and let t1 be the first cycle of the busy period that holds t0. Every cycle from t1 to t0 + 18 picks a request other than R. From cycle t0 + 16 R is aged, and so is the older head of its channel if R is not at the head, so the picks in cycles t0 + 16 to t0 + 18 are aged requests older than R, made no later than t0. Every other pick is made no later than its own cycle.
+The bound then follows by counting. Take a request R made in cycle t0 and still waiting at the end of cycle t0 + 18, and let t1 be the first cycle of the busy period that holds t0. Every cycle from t1 to t0 + 18 picks a request other than R. From cycle t0 + 16 R is aged, and so is the older head of its channel if R is not at the head, so the picks in cycles t0 + 16 to t0 + 18 are aged requests that come before R by age or by channel, made no later than t0. Every other pick is made no later than its own cycle.
 
 * All t0 + 19 - t1 picks and R are made in the n = t0 + 16 - t1 cycles from t1 to t0 + 15, with n of 16 or more. A source (a port or the host) makes at most ceil(n / 10) requests in n cycles, and R's source has R at t0, so at most 8 ceil(n / 10) + 2 + floor((n - 16) / 10) requests fit. That is n + 4 or more only for n of 21, 22 and 31.
 * The picks in cycles t1 to t0 and the three after t0 + 15 are n - 12 requests other than R, all made in the n - 15 cycles from t1 to t0. Those cycles hold at most 8 of them for n of 21 and 22, and 17 for n of 31.
