@@ -116,7 +116,7 @@ The pool never exceeds ``65,536 - HEADROOM_CELLS``, because both rules check it.
 
 where P is the most cells outside the pool and I the largest difference between a bank's use and the mean use of all banks. P is 17 x 128 + 17 x 4 x 2 = 2,312 cells in the eight-port build and 9 x 128 + 9 x 2 x 2 = 1,188 in the four-port build. Taking I = 256 gives 3,336 cells in the eight-port build and 1,700 in the four-port build, within the reset value of 4,096. The buffer tests measured at most 39 cells under the default simulator (results table below) and 53 under Verilator (``make test-buffer SIM=verilator``, flood scenario).
 
-The first-bank rule does not bound I, and no choice of first bank can. Cells stripe over the banks from the first bank, so a frame of a multiple of four cells adds one cell to every bank wherever it starts, and which frames stay in the buffer is decided by the egress ports, not by the rule. ``make test-buffer_stripe`` shows it in the eight-port build. Eight channels send 1,024 two-cell frames each while the banks are even, so every frame starts in its channel's preferred bank. The frames that start in the first or the last bank go to one blocked port and the others to a second blocked port. Once the second port is released, the first port's frames hold 4,096 cells of bank 0, 2,048 of banks 1 and 3 and none of bank 2. Frames of 60 cells to a third blocked port then empty bank 0 with the pool at 57,152 of 61,440 cells and 4,072 cells free in bank 2, and every later frame is refused (``nobuf``). In the bridge a port holds at most 2,048 frames, so the same traffic takes two ports in place of each. The test fails and is listed as a known failure. A bound would need a rule that limits each bank's own use, such as an admission check on the fullest bank.
+The first-bank rule does not bound I, and no choice of first bank can. Cells stripe over the banks from the first bank, so a frame of a multiple of four cells adds one cell to every bank wherever it starts, and which frames stay in the buffer is decided by the egress ports, not by the rule. ``make test-buffer_stripe`` shows it in the eight-port build. Eight channels send 1,024 two-cell frames each while the banks are even, so every frame starts in its channel's preferred bank. The frames that start in the first or the last bank go to one blocked port and the others to a second blocked port. Once the second port is released, the first port's frames hold 4,096 cells of bank 0, 2,048 of banks 1 and 3 and none of bank 2. Frames of 60 cells to a third blocked port then empty bank 0 with the pool at 57,152 of 61,440 cells and 4,072 cells free in bank 2, and the frames after it are refused (``nobuf``) until the testbench stops at its error limit. In the bridge a port holds at most 2,048 frames, so the same traffic takes two ports in place of each. The test fails and is listed as a known failure. A bound would need a rule that limits each bank's own use, such as an admission check on the fullest bank.
 
 Reads
 =====
