@@ -66,7 +66,7 @@ formal: $(addprefix formal-,$(FORMAL_JOBS))
 
 formal-%:
 	@$(CHECK) formal-$* $(FORMAL_DIR)/run $(FORMAL_DIR)/$(word 1,$(subst -, ,$*)).sby \
-	  $(word 2,$(subst -, ,$*)) $(CURDIR)/$(TEST_BUILD)/formal/$* $(FORMAL_TIME_LIMIT)
+	  $(word 2,$(subst -, ,$*)) $(abspath $(TEST_BUILD)/formal/$*) $(FORMAL_TIME_LIMIT)
 
 mutants:
 	@dv/scripts/mutants_run
