@@ -25,14 +25,14 @@ CHECK = dv/scripts/check
 TESTS :=
 include $(sort $(wildcard dv/unit/*/test.mk)) $(wildcard dv/top/test.mk)
 
-.PHONY: help lint elab test formal mutants mutant-proofs model synth clean
+.PHONY: help lint elab test mutants mutant-proofs model synth clean
 
 help:
 	@echo "make lint      Verilator and slang on the default, min and max builds"
 	@echo "make elab      synthesis lint of the same builds"
 	@echo "make test      every registered test (TESTS=name.. for a subset)"
 	@echo "make test-NAME one test, built in build/NAME/"
-	@echo "make formal    proofs of the arbitration and queue bounds"
+	@echo "make formal    proofs of the bank write and ingress arbiters (not part of CI)"
 	@echo "make mutants   mutation runs of the enabled units"
 	@echo "make mutant-proofs  equivalence proofs of surviving mutants (not part of CI)"
 	@echo "make model     Murphi models (not part of CI)"
@@ -62,6 +62,7 @@ FORMAL_DIR = dv/formal
 FORMAL_JOBS = buf_arb-ports8 buf_arb-ports4 ingress_arb-ports8 ingress_arb-ports4
 FORMAL_TIME_LIMIT ?= 900
 
+.PHONY: formal
 formal: $(addprefix formal-,$(FORMAL_JOBS))
 
 formal-%:
