@@ -308,7 +308,7 @@ Port counters 16 to 19 are checked at the end of every test above: ``DROP_FILTER
 Formal proofs
 =============
 
-``make formal`` runs one SymbiYosys job a property group, on the module that holds the property, with the environment stated as assumptions in a wrapper under ``dv/formal``. Every property is an immediate assertion over the design's signals and the wrapper's registers, and every job proves it for all reachable states. A job passes only on a proof, and a counterexample, an error, an undecided result or its time limit (``FORMAL_TIME_LIMIT``, 900 s) fails it. The times below are wall-clock times of single runs, two jobs at a time on a shared machine.
+``make formal`` runs one SymbiYosys job a property group, on the module that holds the property, with the environment stated as assumptions in a wrapper under ``dv/formal``. Every property is an immediate assertion over the design's signals and the wrapper's registers, and every job proves it for all reachable states. A job passes only on a proof, and a counterexample, an error, an undecided result or its time limit (``FORMAL_TIME_LIMIT``, 900 s) fails it. The times below are the wall-clock range of two runs on a shared machine. The whole target took 7 minutes with one job at a time.
 
 .. list-table::
    :header-rows: 1
@@ -324,13 +324,13 @@ Formal proofs
      - at most one grant a cycle, a grant only to a requester, a grant in every cycle with a request, and every request granted within ``N - 1`` cycles of waiting
      - reset in the first cycle; a request stays raised until its grant
      - ``abc pdr``
-     - 12 s, 3 s
+     - 8 to 12 s, 2 to 3 s
    * - ``ingress_arb-ports8``, ``ingress_arb-ports4``
      - ``nt_ingress_arb`` with 17 and 9 channels
      - the pick is one-hot, valid and present whenever a request is, carries the picked channel's request, and beats every other valid request by the rules of the interface reference (aged at an age of ``ARB_AGE_LIMIT``, then express, then age, then the lower channel), with age taken from the arbiter's cycle counter
      - reset in the first cycle; any requests and arrivals in every cycle
      - induction with ``smtbmc bitwuzla``, depth 2
-     - 410 s, 40 s
+     - 367 to 410 s, 40 to 50 s
 
 The arbiter's 8-bit cycle counter is cut to a free value in every cycle of the ``ingress_arb`` jobs. That covers every count it can reach, and the pick depends on nothing else held in the arbiter, so the proof covers one cycle of its logic for all inputs. Without the cut, ``abc pdr`` took 191 s on the four-port build and had not finished the eight-port build after 9 minutes. A planted fault (aging at an age above ``ARB_AGE_LIMIT`` in place of at it) fails ``ingress_arb-ports4``, and a round robin that passes over the requester after each winner fails ``buf_arb-ports8``. Both faults were applied to copies.
 
