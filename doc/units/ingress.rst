@@ -125,8 +125,8 @@ The queue holds two requests and never refuses one, because every request is pic
 
 The bound then follows by counting. Take a request R made in cycle t0 and still waiting at the end of cycle t0 + 18, and let t1 be the first cycle of the busy period that holds t0. Every cycle from t1 to t0 + 18 picks a request other than R. From cycle t0 + 16 R is aged, and so is the older head of its channel if R is not at the head, so the picks in cycles t0 + 16 to t0 + 18 are aged requests that come before R by age or by channel, made no later than t0. Every other pick is made no later than its own cycle.
 
-* All t0 + 19 - t1 picks and R are made in the n = t0 + 16 - t1 cycles from t1 to t0 + 15, with n of 16 or more. A source (a port or the host) makes at most ceil(n / 10) requests in n cycles, and R's source has R at t0, so at most 8 ceil(n / 10) + 2 + floor((n - 16) / 10) requests fit. That is n + 4 or more only for n of 21, 22 and 31.
-* The picks in cycles t1 to t0 and the three after t0 + 15 are n - 12 requests other than R, all made in the n - 15 cycles from t1 to t0. Those cycles hold at most 8 of them for n of 21 and 22, and 17 for n of 31.
+* All t0 + 19 - t1 picks and R are made in the n = t0 + 16 - t1 cycles from t1 to t0 + 15, with n of 16 or more. A source (a port or the host) makes at most ceil(n / 10) requests in n cycles, and R's source has R at t0, so the eight-port build, with nine sources, fits at most 8 ceil(n / 10) + 2 + floor((n - 16) / 10) requests. That is n + 4 or more only for n of 21, 22 and 31.
+* The picks in cycles t1 to t0 and the three after t0 + 15 are n - 12 requests other than R, all made in the n - 15 cycles from t1 to t0. Those cycles hold at most 8 of them for n of 21 and 22, against 9 and 10 needed, and 17 for n of 31, against 19 needed.
 
 Neither count can be met, so R is picked by cycle t0 + 18. The four-port build, with five sources, never reaches n + 4 in the first count.
 
