@@ -439,6 +439,36 @@ Every test ends by comparing all 28 modelled counters of every port with the mod
      - ``top_stream_id``, ``top_frer``, ``top_stats`` (while moving)
 
 Counters 6 and 7 of the filter family and 1 to 7 of the generator family are compared at zero wherever a row is read. The model does not follow scan visits, so it never counts latent error resets, and ``top_frer`` runs latent detection with a reset period of 0. ``top_stats`` therefore writes a latent-enabled function with a reset period of 30 ticks of 100 cycles and reads its row where the count is certain: each reset comes at the first scan visit at least the period after the one before, so between 2,901 and 4,024 cycles after it while no frame is picked. The row must show one reset 4,024 to 5,802 cycles after the write and two resets 8,048 to 8,703 cycles after it, and its other counters must match the model.
+Formal proofs
+=============
+
+``make formal`` runs one SymbiYosys job a property group, on the module that holds the property, with the environment stated as assumptions in a wrapper under ``dv/formal``. Every property is an immediate assertion over the design's signals and the wrapper's registers, and every job proves it for all reachable states. A job passes only on a proof, and a counterexample, an error, an undecided result or its time limit (``FORMAL_TIME_LIMIT``, 900 s) fails it. The times below are the wall-clock range of two runs on a shared machine. The whole target took 7 minutes with one job at a time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Module
+     - Properties
+     - Assumptions
+     - Engine
+     - Time
+   * - ``buf_arb-ports8``, ``buf_arb-ports4``
+     - ``nt_buf_arb`` with 17 and 9 requesters
+     - at most one grant a cycle, a grant only to a requester, a grant in every cycle with a request, and every request granted within ``N - 1`` cycles of waiting
+     - reset in the first cycle; a request stays raised until its grant
+     - ``abc pdr``
+     - 8 to 12 s, 2 to 3 s
+   * - ``ingress_arb-ports8``, ``ingress_arb-ports4``
+     - ``nt_ingress_arb`` with 17 and 9 channels
+     - the pick is one-hot, valid and present whenever a request is, carries the picked channel's request, and beats every other valid request by the rules of the interface reference (aged at an age of ``ARB_AGE_LIMIT``, then express, then age, then the lower channel), with age taken from the arbiter's cycle counter
+     - reset in the first cycle; any requests and arrivals in every cycle
+     - induction with ``smtbmc bitwuzla``, depth 2
+     - 367 to 410 s, 40 to 50 s
+
+The arbiter's 8-bit cycle counter is cut to a free value in every cycle of the ``ingress_arb`` jobs. That covers every count it can reach, and the pick depends on nothing else held in the arbiter, so the proof covers one cycle of its logic for all inputs. Without the cut, ``abc pdr`` took 191 s on the four-port build and had not finished the eight-port build after 9 minutes. A planted fault (aging at an age above ``ARB_AGE_LIMIT`` in place of at it) fails ``ingress_arb-ports4``, and a round robin that passes over the requester after each winner fails ``buf_arb-ports8``. Both faults were applied to copies.
+
+These proofs are the lemmas under two bounds of the buffer and ingress units: the wait of a cell offered to a bank, and the 18-cycle pick bound from which the two-entry request queue follows by the counting argument in the ingress unit document. Neither bound is proved as a whole. ``dv/formal/ingress_queue.sby`` holds the request queues and the arbiter together with the request spacing as an assumption, but it is not part of ``make formal``: pdr ran 15 minutes on the four-port build without an answer, and a bounded check reached 26 cycles in 10 minutes. ``nt_buf_bank_check`` asserts the bank write properties in every simulation. Of the pick properties only the one-hot pick, the valid pick and the pick in every cycle with a request are asserted in simulation (``nt_classify_arb_check``).
 
 Running
 =======
