@@ -298,6 +298,8 @@ Each port has eight class queues. The port picks its next frame from the highest
 
 .. include:: interface/mac_merge.rst
 
+.. include:: interface/tc.rst
+
 Latency
 =======
 
@@ -682,9 +684,12 @@ Port p's counters sit at ``0x2000 + 0x100 * p + 8 * n``, 32 counters a port. Eac
    * - 26
      - ``TX_OVERRUN``
      - transmission overruns of the scheduled gates, as the egress scheduler section states
-   * - 27 to 31
+   * - 27
+     - ``TC_NO_UPDATE``
+     - one-step PTP event messages sent without correction, as the transparent clock section states (egress port)
+   * - 28 to 31
      - reserved
      - read as zero
 
-Counters 0 to 6, 10 to 13 and 15 to 19 count at the ingress port, and 7 to 9, 14 and 26 at the egress port; the MAC merge counters count at their own port. For the host (p = 8) ``RX_FRAMES`` counts frames taken from ``s_axis`` and ``TX_FRAMES`` frames passed to ``m_axis``.
+Counters 0 to 6, 10 to 13 and 15 to 19 count at the ingress port, and 7 to 9, 14, 26 and 27 at the egress port; the MAC merge counters count at their own port. For the host (p = 8) ``RX_FRAMES`` counts frames taken from ``s_axis`` and ``TX_FRAMES`` frames passed to ``m_axis``.
 

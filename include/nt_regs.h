@@ -198,6 +198,7 @@
 #define NT_CNT_MM_FRAG_TX         24u
 #define NT_CNT_MM_HOLD            25u
 #define NT_CNT_TX_OVERRUN         26u
+#define NT_CNT_TC_NO_UPDATE       27u
 #define NT_CNT_PER_PORT           32u
 
 /* counter families; a write of FAMILY_SELECT copies the whole row into FAMILY_COUNT */
