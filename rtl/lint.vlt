@@ -28,6 +28,3 @@ lint_off -rule UNUSEDSIGNAL -file "*/if/nt_enq_if.sv" -match "*'tclass'*"
 // the key and command-word helpers take whole keys and data words and read only some fields
 lint_off -rule UNUSEDSIGNAL -file "*/streamid/nt_stream_id_pkg.sv" -match "*function variable*"
 
-// time distribution
-// the lead count has no reader until the transmit correction stage is placed
-lint_off -rule UNUSEDSIGNAL -file "*/if/nt_time_if.sv" -match "*'elapsed_ahead'*"

@@ -3,6 +3,7 @@
 -f rtl/common/common.f
 -f rtl/regs/regs.f
 -f rtl/time/time.f
+-f rtl/tc/tc.f
 -f rtl/mac/mac.f
 -f rtl/host/host.f
 -f rtl/chan/chan.f

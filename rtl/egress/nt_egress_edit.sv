@@ -48,6 +48,7 @@ module nt_egress_edit
   logic                     out_tagged;
   logic  [       LEN_W-1:0] length;
   logic  [       LEN_W-1:0] edited_length;
+  edit_t                    edited;
   logic  [            31:0] tag;
   logic  [             2:0] tag_pcp;
   logic                     tag_dei;
@@ -63,6 +64,13 @@ module nt_egress_edit
   assign edited_length = push ? length + LEN_W'(TAG_BYTES)
       : pop ? length - LEN_W'(TAG_BYTES) : length;
   assign tag = {edit.vid[7:0], tag_pcp, tag_dei, edit.vid[11:8], CTAG_TPID[7:0], CTAG_TPID[15:8]};
+  // the PTP message moves with the tag
+  always_comb begin
+    edited = edit;
+    edited.ptp_offset = push ? edit.ptp_offset + LEN_W'(TAG_BYTES)
+        : pop ? edit.ptp_offset - LEN_W'(TAG_BYTES) : edit.ptp_offset;
+  end
+
   assign last_in_word = WORD_INDEX_W'((length - 1'b1) >> 3);
   assign last_out_word = WORD_INDEX_W'((edited_length - 1'b1) >> 3);
 
@@ -153,7 +161,7 @@ module nt_egress_edit
           length: edited_length,
           ingress_ts: frame_ts,
           ingress_elapsed: frame_elapsed,
-          edit: edit
+          edit: edited
       };
     end
   end

@@ -101,8 +101,10 @@ module nt_egress_rtag
     meta = in_meta;
     if (grow) begin
       meta.length = in_meta.length + LEN_W'(6);
+      meta.edit.ptp_offset = in_meta.edit.ptp_offset + LEN_W'(6);
     end else if (shrink) begin
       meta.length = in_meta.length - LEN_W'(6);
+      meta.edit.ptp_offset = in_meta.edit.ptp_offset - LEN_W'(6);
     end
   end
 

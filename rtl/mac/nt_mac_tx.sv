@@ -23,6 +23,7 @@ module nt_mac_tx
     output tx_pace_t                pace_out,
     output logic                    busy,
     output logic                    start_request,
+    output logic                    start,
     output logic                    waiting,
     output logic                    frame_begin,
     output logic                    resume_begin,
@@ -174,6 +175,7 @@ module nt_mac_tx
   assign suspended = state == GEN_SUSPEND;
   assign tx.ready = (state == GEN_DATA && !cut_now) || state == GEN_DISCARD;
 
+  assign start = starting;
   assign frame_begin = starting && merge_frame;
   assign resume_begin = resume_start;
   assign control_begin = control_start;

@@ -84,6 +84,15 @@ module nt_port
   logic                  preempt_suspended;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // streams after the transparent clock
+  nt_stream_if           express_stream ();
+  nt_stream_if           preempt_stream ();
+  logic                  express_mac_start;
+  logic                  preempt_mac_start;
+  logic                  express_no_update;
+  logic                  preempt_no_update;
+  port_cnt_ev_t          tc_cnt_ev;
+
   tx_pace_t              express_pace;
   tx_pace_t              preempt_pace;
   logic                  express_busy;
@@ -204,11 +213,40 @@ module nt_port
       .cnt_ev      (preempt_rx_cnt_ev)
   );
 
+  // transparent clock, after every other edit of the frame
+  nt_tc_patch u_express_tc (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in           (tx_express),
+      .out          (express_stream),
+      .mac_start    (express_mac_start),
+      .start_elapsed(time_in.elapsed_ahead),
+      .tx_ts_offset (cfg.tx_ts_offset),
+      .no_update    (express_no_update)
+  );
+
+  nt_tc_patch u_preempt_tc (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in           (tx_preempt),
+      .out          (preempt_stream),
+      .mac_start    (preempt_mac_start),
+      .start_elapsed(time_in.elapsed_ahead),
+      .tx_ts_offset (cfg.tx_ts_offset),
+      .no_update    (preempt_no_update)
+  );
+
+  // the two MACs never start in one cycle
+  always_comb begin
+    tc_cnt_ev = '0;
+    tc_cnt_ev.inc[CNT_TC_NO_UPDATE] = express_no_update || preempt_no_update;
+  end
+
   // transmit
   nt_mac_tx u_express_tx (
       .clk            (clk),
       .rst_n          (rst_n),
-      .tx             (tx_express),
+      .tx             (express_stream),
       .stamp_time     (tx_stamp_time),
       .tx_enable      (cfg.tx_enable),
       .local_fault    (local_fault),
@@ -226,6 +264,7 @@ module nt_port
       .pace_out       (express_pace),
       .busy           (express_busy),
       .start_request  (express_start),
+      .start          (express_mac_start),
       .waiting        (express_waiting),
       .frame_begin    (express_frame_begin),
       .resume_begin   (express_resume_begin),
@@ -243,7 +282,7 @@ module nt_port
   nt_mac_tx u_preempt_tx (
       .clk            (clk),
       .rst_n          (rst_n),
-      .tx             (tx_preempt),
+      .tx             (preempt_stream),
       .stamp_time     (tx_stamp_time),
       .tx_enable      (cfg.tx_enable),
       .local_fault    (local_fault),
@@ -261,6 +300,7 @@ module nt_port
       .pace_out       (preempt_pace),
       .busy           (preempt_busy),
       .start_request  (preempt_start),
+      .start          (preempt_mac_start),
       .waiting        (preempt_waiting),
       .frame_begin    (preempt_frame_begin),
       .resume_begin   (preempt_resume_begin),
@@ -321,6 +361,6 @@ module nt_port
 
   assign link_fault = local_fault || remote_fault;
   assign cnt_ev = express_rx_cnt_ev | preempt_rx_cnt_ev | express_tx_cnt_ev | preempt_tx_cnt_ev
-      | merge_cnt_ev;
+      | merge_cnt_ev | tc_cnt_ev;
 
 endmodule

@@ -166,7 +166,10 @@ module nt_classify
     s1.rec.link_local <= pick_req.parse.da[47:4] == 44'h0180_C200_000;
     s1.rec.ptp <= pick_req.parse.ptp;
     s1.rec.stag_in <= pick_req.parse.stag;
-    s1.rec.ptp_event <= pick_req.parse.ptp && pick_req.parse.ptp_msg_type < 4'd4;
+    // one-step event messages on the event port are the ones the transparent clock corrects
+    s1.rec.ptp_event <= pick_req.parse.ptp && pick_req.parse.ptp_msg_type < 4'd4
+        && !pick_req.parse.ptp_two_step
+        && (!pick_req.parse.ptp_udp || pick_req.parse.l4_dport == 16'd319);
     s1.rec.ptp_udp <= pick_req.parse.ptp_udp;
     s1.rec.ptp_ipv6 <= pick_req.parse.ptp_udp && pick_req.parse.ipv6;
     s1.rec.ptp_offset <= pick_req.parse.ptp_offset;

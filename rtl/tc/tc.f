@@ -1,0 +1,1 @@
+rtl/tc/nt_tc_patch.sv
