@@ -15,3 +15,7 @@ mac_mm_FILES = -f $(RTL_DIR)/pkg/pkg.f -f $(RTL_DIR)/if/if.f -f $(RTL_DIR)/commo
 mac_mm_FLAGS = -LDFLAGS -lz
 mac_mm_TIMEOUT = 600
 $(eval $(call unit_test,mac_mm))
+
+# the port holds the transparent clock stages
+mac_port_FILES += -f $(RTL_DIR)/tc/tc.f
+mac_mm_FILES += -f $(RTL_DIR)/tc/tc.f
