@@ -10,7 +10,9 @@ module nt_tc_patch_check
     input logic                    in_sop,
     input logic                    in_eop,
     input logic                    in_err,
-    input edit_t                   in_edit,
+    input logic                    in_event,
+    input logic                    in_no_edit,
+    input logic        [LEN_W-1:0] in_ptp_offset,
     input logic                    out_valid,
     input logic                    out_ready,
     input logic             [63:0] out_data,
@@ -76,8 +78,8 @@ module nt_tc_patch_check
       copy_err  <= in_err;
       copy_pos  <= next_pos;
       if (in_sop) begin
-        frame_edit <= in_edit.ptp_event && !in_edit.no_edit;
-        ptp_pos <= POS_W'(in_edit.ptp_offset);
+        frame_edit <= in_event && !in_no_edit;
+        ptp_pos <= POS_W'(in_ptp_offset);
         message_length <= '0;
         length_known <= 1'b0;
       end else begin
