@@ -94,7 +94,7 @@ module nt_tc_patch
 
   // both octets of a two-octet field inside the frame
   function automatic logic pair_kept(input logic [WINDOW-1:0] keep, input logic [3:0] lane);
-    return keep[lane] && keep[lane+1];
+    return keep[lane] && keep[lane+4'd1];
   endfunction
 
   // handshakes: a sop beat enters only with the MAC's start

@@ -853,7 +853,7 @@ module tb_nt_port;
       if (line_frame_start - taken_cycle > start_delay_max) begin
         start_delay_max = line_frame_start - taken_cycle;
       end
-      if (line_frame_start - taken_cycle > 4 || line_frame_start <= taken_cycle) begin
+      if (line_frame_start - taken_cycle != 4) begin
         fail($sformatf(
              "start %0d cycles after the sop beat was taken", line_frame_start - taken_cycle));
       end
@@ -1085,7 +1085,9 @@ module tb_nt_port;
       int gap_index;
       gap_index = k - (offer_delays.size() - start_gaps.size());
       if (gap_index < 0) continue;
-      if (offer_delays[k] <= 1) begin
+      // the port takes the eop beat a cycle before its MAC does, so the earliest start is a
+      // cycle later here
+      if (offer_delays[k] <= 2) begin
         paced++;
         if (start_gaps[gap_index] < 9 || start_gaps[gap_index] > 15) begin
           fail($sformatf(
@@ -1096,7 +1098,8 @@ module tb_nt_port;
         end
       end else begin
         late++;
-        if (offer_waits[k] != 1) begin
+        // the transparent clock stage takes the sop beat in the cycle the MAC starts the frame
+        if (offer_waits[k] != 0) begin
           fail($sformatf(
                "sop offered %0d cycles after the eop: taken %0d cycles later",
                offer_delays[k] + 1,
