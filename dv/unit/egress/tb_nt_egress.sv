@@ -464,6 +464,7 @@ module tb_nt_egress;
   task automatic take_sop(int r);
     int q = channel_dest(r);
     int unsigned id = tx.meta[r].ingress_ts.ns;
+    edit_t expect_edit;
     frame_c f;
     int found_class = -1;
     if (!frames.exists(id)) begin
@@ -527,8 +528,11 @@ module tb_nt_egress;
           "channel %0d: meta length %0d, expected %0d", r, tx.meta[r].length, expect_bytes[r].size()
           ));
     end
+    // every tag and R-TAG edit lies ahead of the PTP message, which moves by the length change
+    expect_edit = f.desc.edit;
+    expect_edit.ptp_offset = f.desc.edit.ptp_offset + LEN_W'(expect_bytes[r].size() - f.length);
     if (tx.meta[r].src_port != f.desc.src_port || tx.meta[r].ingress_ts != f.desc.ts
-        || tx.meta[r].edit != f.desc.edit) begin
+        || tx.meta[r].edit != expect_edit) begin
       fail($sformatf("channel %0d: meta of frame %0d differs", r, id));
     end
     byte_pos[r]   = 0;
