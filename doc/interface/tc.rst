@@ -82,7 +82,7 @@ The trailer adjustment keeps the ones' complement sum of the datagram unchanged.
 
     T' = T + (c0 + c1 + c2 + c3) - (c0' + c1' + c2' + c3')   (mod 0xFFFF)
 
-and it is written back in the order T was read. Note that T' is never ``0x0000``, so a trailer of zero becomes ``0xFFFF`` even when R is zero. The trailer is adjusted whatever the value of the UDP checksum, and it is not written when the frame ends before it.
+and it is written back in the order T was read. Note that T' is never ``0x0000``, so a trailer of zero becomes ``0xFFFF`` even when R is zero. The trailer is adjusted whatever the value of the UDP checksum. It is left alone when L is under 44 or the frame ends before its second octet, and the correction is still updated.
 
 Counter
 -------
