@@ -22,6 +22,7 @@ module nt_tc_bind;
       .out_err      (out.err),
       .mac_start    (mac_start),
       .hold_valid   (hold_valid),
+      .plan_active  (correct || zero_checksum || use_trailer),
       .no_update    (no_update)
   );
 

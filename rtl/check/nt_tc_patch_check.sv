@@ -22,6 +22,7 @@ module nt_tc_patch_check
     input logic                    out_err,
     input logic                    mac_start,
     input logic                    hold_valid,
+    input logic                    plan_active,
     input logic                    no_update
 );
 
@@ -141,6 +142,10 @@ module nt_tc_patch_check
     assert property (@(posedge clk) disable iff (!rst_n)
         out_take && !may_change[lane] |-> out_data[8*lane+:8] == copy_data[8*lane+:8]);
   end
+
+  // the frame plan lives from the start to the eop beat taken by the MAC
+  plan_inside_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) plan_active |-> hold_valid || out_frame);
 
   no_update_at_start :
   assert property (@(posedge clk) disable iff (!rst_n) no_update |-> $past(in_take && in_sop));
