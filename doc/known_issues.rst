@@ -2,7 +2,7 @@
 Known issues
 ============
 
-Each entry is a feature not yet built, a target not yet met, a failing test, or a weakness found by a test, a protocol model or by reasoning, with its reason. A failing test is also listed in ``dv/known_failures.txt``; no registered test fails at present.
+Each entry is a feature not yet built, a target not yet met, a failing test, or a weakness found by a test, a protocol model or by reasoning, with its reason. A failing test is also listed in ``dv/known_failures.txt``.
 
 Features not built
 ==================
@@ -12,8 +12,6 @@ Features not built
 
    * - Feature
      - State
-   * - One-step transparent clock
-     - Correction fields pass unchanged, and residence time is not measured.
    * - ``make coverage``, ``make formal`` and ``make pnr``
      - Not provided yet, so no coverage, proof or layout figure is claimed. ``make synth`` gives the synthesis figure of the default build.
 
@@ -148,3 +146,11 @@ Weaknesses
      - A stream table command reads the table only in maintenance slots, so it has no time bound while frames are picked in nearly every cycle.
    * - Port fields of IP stream keys
      - Whether the UDP ports belong to an IP key is set per port, not per entry, so one port cannot hold streams identified with and without their ports.
+   * - One-step transparent clock and the reference model
+     - ``top_host`` fails, because the reference model does not correct PTP frames yet. Its flooded IPv4 PTP frame without the trailing octets leaves every port with a zero UDP checksum, as the interface reference states, while the model expects it unchanged. The test is listed in ``dv/known_failures.txt`` until the model follows the transparent clock section.
+   * - One-step transparent clock behind the R-TAG limit
+     - The edited PTP offset follows the R-TAG flag of the parser, as the transmit length does. In the case described under "R-TAG position on transmit" (an S-tag, a C-tag and an R-TAG, and one more C-tag pushed) the offset is six octets off, and the stage writes the correction six octets away from the field.
+   * - One-step transparent clock timing
+     - Not synthesized. The MAC's start decision, which follows the egress start permit, now also gives the stage's ``ready`` for a ``sop`` beat, and the correction's carry runs from the egress stream's data through a 64-bit add into the MAC's slot register.
+   * - Trailer sum fold
+     - The carry out of the second fold of the trailer adjustment is met only when the folded sum passes 0xFFFF, which the random frames of ``tc_patch`` rarely make. That carry forced to zero in a copy of the stage was not caught by the test.

@@ -2,7 +2,7 @@
 Port MAC and time base
 ======================
 
-Each network port has one port block, ``nt_port``. It holds an express and a preemptable receive MAC (``nt_mac_rx``), an express and a preemptable transmit MAC (``nt_mac_tx``), and the MAC merge sublayer (``nt_mm_tx``, ``nt_mm_rx``, ``nt_mm_verify``, ``nt_mm_regs``). Most of the sublayer's data path lives in the preemptable MACs themselves, which cut, resume and reassemble frames, so the merge adds no stage to either path. The time base, ``nt_time_base``, is a separate unit with one instance.
+Each network port has one port block, ``nt_port``. It holds an express and a preemptable receive MAC (``nt_mac_rx``), an express and a preemptable transmit MAC (``nt_mac_tx``), the MAC merge sublayer (``nt_mm_tx``, ``nt_mm_rx``, ``nt_mm_verify``, ``nt_mm_regs``), and ahead of each transmit MAC the transparent clock stage ``nt_tc_patch``, which has its own unit document. Most of the sublayer's data path lives in the preemptable MACs themselves, which cut, resume and reassemble frames, so the merge adds no stage to either path. The time base, ``nt_time_base``, is a separate unit with one instance.
 
 .. list-table::
    :header-rows: 1
@@ -164,8 +164,10 @@ Latencies
      - 3
    * - fault ordered set on ``gmii_rxd`` to ``link_fault`` and to transmit
      - 2
-   * - ``sop`` beat taken to start character on ``gmii_txd``
+   * - ``sop`` beat taken by the MAC to start character on ``gmii_txd``
      - 3 exactly
+   * - ``sop`` beat taken from the port's transmit stream to start character on ``gmii_txd``
+     - 4 exactly
    * - start character on ``gmii_txd`` to ``tx_ts_valid``
      - 3
    * - ``ctl`` set or adjust to ``now``
@@ -242,7 +244,7 @@ Checks
 
 Bound checkers (``nt_mac_rx_check``, ``nt_mac_tx_check``, ``nt_mac_port_check``) assert the stream rules on both streams (marks only with ``valid``, no beat outside a frame, ``keep`` full inside a frame and contiguous on the eop beat, a waiting beat held stable), the eop latency and its cause, the start within 4 cycles of the ``sop`` beat, that the two transmit MACs are never busy or on the line together, that the port's counter sources never meet, and idle on the line during reset.
 
-The unit tests are ``make test-mac_port`` and ``make test-time_base``. The port test checks every FCS against zlib's CRC-32, receives every FCS-inclusive length from 64 to 2,048 bytes in both start lanes with random gaps of 5 to 24 bytes, every error kind and their precedence, runts down to an empty frame, oversize cuts, the shortest and a long gap, and the first start after initialization. It sends every length from 1 to 2,044 bytes back to back through a loopback into the receiver, checks the gap bounds and the average of exactly 12 bytes, both sources, underruns and error beats, disabled ports, link fault entry and exit in mid-frame with the exact timing, reset in mid-frame, and every timestamp with offsets near both ends of the signed range. It offers the sop of 400 frames of 60 to 459 bytes 1 to 5 cycles after the previous eop is taken, so a sop arrives in every cycle of the gap. A sop offered within 2 cycles is there by the earliest start and must keep a gap of 9 to 15 bytes; a later one must be taken in the cycle after it is offered. The time base test compares every cycle of 400,000 with an exact integer model under random sets, adjustments and increments, and checks the nominal rate over 189,999 cycles to within 1 ns.
+The unit tests are ``make test-mac_port`` and ``make test-time_base``. The port test checks every FCS against zlib's CRC-32, receives every FCS-inclusive length from 64 to 2,048 bytes in both start lanes with random gaps of 5 to 24 bytes, every error kind and their precedence, runts down to an empty frame, oversize cuts, the shortest and a long gap, and the first start after initialization. It sends every length from 1 to 2,044 bytes back to back through a loopback into the receiver, checks the gap bounds and the average of exactly 12 bytes, both sources, underruns and error beats, disabled ports, link fault entry and exit in mid-frame with the exact timing, reset in mid-frame, and every timestamp with offsets near both ends of the signed range. It offers the sop of 400 frames of 60 to 459 bytes 1 to 5 cycles after the previous eop is taken, so a sop arrives in every cycle of the gap. The port's transparent clock stage takes each ``eop`` beat a cycle before its MAC, so a sop offered within 3 cycles is there by the earliest start and must keep a gap of 9 to 15 bytes, and a later one must be taken in the cycle it is offered, which is the MAC's start decision. The start character must be on the line exactly 4 cycles after the port takes the sop beat. The time base test compares every cycle of 400,000 with an exact integer model under random sets, adjustments and increments, and checks the nominal rate over 189,999 cycles to within 1 ns.
 
 ``nt_mm_tx_check`` is bound to every port. It asserts that nothing preemptable starts or resumes while an express frame is waiting or being sent, that no frame or continuation starts while a hold is active, that verify and respond mPackets start only between frames, and that the verify status leaves ``SUCCEEDED`` and ``FAILED`` only for ``DISABLED`` or ``INITIAL``. ``nt_mm_rx_check`` is bound to both receive MACs. It asserts the eop beat one cycle after a frame end that is not a fragment end, no eop beat after a fragment end, a drop only of an open frame or a misaligned fragment, continuations only into an open frame, and no new frame's ``sop`` while a frame is open.
 

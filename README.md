@@ -16,6 +16,7 @@ Nocera-TSN is an eight-port 25GbE time-sensitive bridge for 5G fronthaul, delive
 - Eight 25GMII ports (64-bit data, 8-bit control), start in lane 0 or 4, preamble and FCS checks, runt, oversize and code-error handling, deficit idle count on transmit, link fault signalling, ingress and egress timestamps.
 - The IEEE 802.3 clause 99 MAC merge sublayer on every port: verify and respond, preemption at the minimum fragment size with the mCRC, continuation fragments, hold and release, reassembly with frame and fragment count checks, and its counters.
 - PTP time base of 48-bit seconds, 32-bit nanoseconds and a 32-bit fraction, with rate trim, set and atomic adjustment.
+- A one-step transparent clock on every network port: residence time added to the correction field of Sync, Delay_Req, Pdelay_Req and Pdelay_Resp over Ethernet, IPv4 and IPv6, with the UDP checksum kept by the two octets after the message.
 - Parsing of C- and S-tags, the R-TAG, IPv4 with options, IPv6 with extension headers, UDP, eCPRI and PTP.
 - A classification pipeline that takes one frame a cycle with a fixed latency of 16 cycles and deterministic arbitration, a 4,096-entry VLAN table, and an 8,192-entry MAC table with learning behind the stream filter and gate verdict, aging, static and multicast entries.
 - Null, source-MAC and IP stream identification in a two-way cuckoo table of four-entry buckets with a 16-entry stash, and software insert while traffic runs.
@@ -26,7 +27,7 @@ Nocera-TSN is an eight-port 25GbE time-sensitive bridge for 5G fronthaul, delive
 - Eight traffic classes a port under strict priority, credit-based shaping and IEEE 802.1Qbv gate control lists with guard bands, a start permit at the MAC and hold and release; prefetching buffer readers, VLAN push, pop and rewrite.
 - A host port on AXI4-Stream with a prefix header both ways and a transmit timestamp FIFO, an AXI4-Lite register file, 64-bit per-port, per-filter, per-meter and per-function counters in SRAM, and one interrupt.
 
-The one-step transparent clock is not built yet. doc/known_issues.rst lists it with every known weakness.
+doc/known_issues.rst lists every known weakness.
 
 ## Measured results
 
