@@ -152,5 +152,3 @@ Weaknesses
      - The edited PTP offset follows the R-TAG flag of the parser, as the transmit length does. In the case described under "R-TAG position on transmit" (an S-tag, a C-tag and an R-TAG, and one more C-tag pushed) the offset is six octets off, and the stage writes the correction six octets away from the field.
    * - One-step transparent clock timing
      - Not synthesized. The MAC's start decision, which follows the egress start permit, now also gives the stage's ``ready`` for a ``sop`` beat, and the correction's carry runs from the egress stream's data through a 64-bit add into the MAC's slot register.
-   * - Trailer sum fold
-     - The carry out of the second fold of the trailer adjustment is met only when the folded sum passes 0xFFFF, which the random frames of ``tc_patch`` rarely make. That carry forced to zero in a copy of the stage was not caught by the test.

@@ -84,7 +84,7 @@ Checks
 
 ``nt_tc_patch_check`` is bound to every stage. It asserts that at most one beat is inside the stage, that no beat passes the stage without entering its register, that a ``sop`` beat enters only with the MAC's start, that a waiting output beat holds, that every beat leaves with its ``keep``, ``sop``, ``eop`` and ``err`` and in frame order, that no octet changes outside the correction field, the two octets before the PTP message and the trailer of a frame the stage may correct, that the plan lives only inside a frame, and that ``no_update`` follows a start.
 
-The unit test is ``make test-tc_patch`` (also under ``SIM=verilator``). It runs 1,500 random frames through each of two stages. The first feeds a model MAC that starts only when a random permit allows and pauses at random inside frames, with a source that pauses after a beat. The second feeds a transmit MAC with random holds, whose line output is decoded, so E is taken from the cycle in which the start character is on the line and both start lanes are met, and every FCS is checked against zlib's CRC-32. The frames carry every message type, general messages, two-step messages, UDP port 320, directed host frames, PTP over Ethernet, IPv4 with 0 to 2 option words and IPv6 with and without a hop-by-hop header, 0 to 2 VLAN tags and an optional R-TAG, even and odd message lengths, and corrections chosen to carry through all 64 bits, wrap and be negative. A quarter of the frames has a shim of odd length after the ethertype, which no real header makes, so every field also meets every lane. The elapsed count of the line path starts near its wrap, and offsets are random per cycle including both ends of the signed range. The expected frame comes from a reference written from the interface reference that works on octets and reduces the trailer modulo 0xFFFF, and every UDP datagram sent is summed again, pseudo-header included. The test fails unless every case has been met.
+The unit test is ``make test-tc_patch`` (also under ``SIM=verilator``). It runs 1,500 random frames through each of two stages. The first feeds a model MAC that starts only when a random permit allows and pauses at random inside frames, with a source that pauses after a beat. The second feeds a transmit MAC with random holds, whose line output is decoded, so E is taken from the cycle in which the start character is on the line and both start lanes are met, and every FCS is checked against zlib's CRC-32. The frames carry every message type, general messages, two-step messages, UDP port 320, directed host frames, PTP over Ethernet, IPv4 with 0 to 2 option words and IPv6 with and without a hop-by-hop header, 0 to 2 VLAN tags and an optional R-TAG, even and odd message lengths, and corrections chosen to carry through all 64 bits, wrap and be negative. A quarter of the frames has a shim of odd length after the ethertype, which no real header makes, so every field also meets every lane. The elapsed count of the line path starts near its wrap, and offsets are random per cycle including both ends of the signed range. The last 100 frames meet the first stage with a fixed elapsed count and no offset, and their corrections and ingress counts are chosen so that the trailer sum needs its second fold, which random values almost never do. The expected frame comes from a reference written from the interface reference that works on octets and reduces the trailer modulo 0xFFFF, and every UDP datagram sent is summed again, pseudo-header included. The test fails unless every case has been met.
 
 .. list-table::
    :header-rows: 1
@@ -96,8 +96,8 @@ The unit test is ``make test-tc_patch`` (also under ``SIM=verilator``). It runs 
      - 3,000 frames, no error
      - ``make test-tc_patch``
    * - corrected UDP frames over both paths (seed 1)
-     - IPv4 with the trailer 276 and 58 more with a zero checksum, IPv4 without it 144, IPv6 with it 366, IPv6 without it 196
+     - IPv4 with the trailer 338 and 82 more with a zero checksum, IPv4 without it 172, IPv6 with it 436, IPv6 without it 162, trailer sums folded twice 100
      - ``make test-tc_patch``
    * - start lanes on the line path (seed 1)
-     - 1,205 in lane 0 and 295 in lane 4
+     - 1,215 in lane 0 and 285 in lane 4
      - ``make test-tc_patch``

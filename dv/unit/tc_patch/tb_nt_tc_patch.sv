@@ -14,6 +14,9 @@ module tb_nt_tc_patch;
   localparam int PATH_STAGE = 0;
   localparam int PATH_LINE = 1;
   localparam int MIN_FRAME = 60;
+  // the last frames meet the stage path with a fixed elapsed count and no offset
+  localparam int FOLD_FRAMES = 100;
+  localparam logic [47:0] FOLD_ELAPSED = 48'h1234_5678_9ABC;
 
   typedef byte unsigned bytes_t[$];
 
@@ -59,6 +62,7 @@ module tb_nt_tc_patch;
   int     seen_wrap = 0;
   int     seen_back_to_back = 0;
   int     seen_odd_place = 0;
+  int     seen_second_fold = 0;
 
   // streams
   nt_stream_if in_stream[PATHS] ();
@@ -223,8 +227,22 @@ module tb_nt_tc_patch;
     endcase
   endfunction
 
-  function automatic frame_c make_frame();
+  // Ones' complement sum of the old words and the complements of the new ones, as sixteen bits
+  // and a carry of up to three. Frames whose two carries meet exercise the second fold.
+  function automatic bit folds_twice(input longint unsigned old_value,
+                                     input longint unsigned new_value);
+    int unsigned total = 0;
+    for (int word = 0; word < 4; word++) begin
+      total += int'(16'(old_value >> (16 * word)));
+      total += int'(16'(~(new_value >> (16 * word))));
+    end
+    return (total & 32'hFFFF) + (total >> 16) > 32'hFFFF;
+  endfunction
+
+  function automatic frame_c make_frame(input bit fold);
     frame_c frame = new;
+    logic [47:0] ingress;
+    longint unsigned correction;
     bytes_t data;
     int pos;
     int ptp_pos;
@@ -261,13 +279,20 @@ module tb_nt_tc_patch;
     message_type = $urandom_range(0, 5) == 0 ? 8 + $urandom_range(0, 5) : $urandom_range(0, 3);
     two_step = $urandom_range(0, 7) == 0;
     event_port = $urandom_range(0, 9) != 0;
+    if (fold) begin
+      edit.no_edit = 0;
+      frame.encap = encap_e'($urandom_range(2, 3));
+      message_type = $urandom_range(0, 3);
+      two_step = 0;
+      event_port = 1;
+    end
     case ($urandom_range(0, 5))
       0: message_length = 54;
       1: message_length = 44 + 2 * $urandom_range(0, 40);
       2: message_length = 45 + 2 * $urandom_range(0, 8);
       default: message_length = 44;
     endcase
-    trailer = $urandom_range(0, 2) != 0;
+    trailer = fold || $urandom_range(0, 2) != 0;
     udp_extra = trailer ? 2 : ($urandom_range(0, 1) == 0 ? 0 : 4);
     udp_length = 8 + message_length + udp_extra;
 
@@ -345,7 +370,15 @@ module tb_nt_tc_patch;
     data[ptp_pos+1] = 8'h02;
     put16(data, ptp_pos + 2, message_length);
     data[ptp_pos+6] = {data[ptp_pos+6][7:2], two_step, data[ptp_pos+6][0]};
-    put64(data, ptp_pos + 8, pick_correction());
+    // a correction whose update needs the second fold, for the fixed elapsed count
+    ingress = {$urandom(), 16'($urandom())};
+    correction = pick_correction();
+    // the sum depends on the residence modulo 0xFFFF, so the ingress count is drawn again too
+    while (fold && !folds_twice(correction, correction + longint'(48'(FOLD_ELAPSED - ingress)))) begin
+      correction = {$urandom(), $urandom()};
+      ingress = {$urandom(), 16'($urandom())};
+    end
+    put64(data, ptp_pos + 8, correction);
 
     if (frame.encap == ENCAP_IPV4 || frame.encap == ENCAP_IPV6) begin
       for (int octet = 0; octet < udp_extra; octet++) begin
@@ -374,7 +407,7 @@ module tb_nt_tc_patch;
     frame.data = data;
     frame.meta = '0;
     frame.meta.length = LEN_W'(data.size());
-    frame.meta.ingress_elapsed = {$urandom(), 16'($urandom())};
+    frame.meta.ingress_elapsed = ingress;
     frame.meta.edit = edit;
     return frame;
   endfunction
@@ -460,6 +493,7 @@ module tb_nt_tc_patch;
       if (old_value[63:48] == 16'hFFFF && new_value[63:48] != 16'hFFFF) seen_long_carry++;
       if (old_value[63]) seen_negative++;
       if (new_value < old_value) seen_wrap++;
+      if (edit.ptp_trailer && folds_twice(old_value, new_value)) seen_second_fold++;
     end
   endfunction
 
@@ -576,12 +610,14 @@ module tb_nt_tc_patch;
 
   always @(posedge clk) begin
     stage_elapsed <= {$urandom(), 16'($urandom())};
+    if (stage_frame + 1 >= FRAMES - FOLD_FRAMES) stage_elapsed <= FOLD_ELAPSED;
     case ($urandom_range(0, 4))
       0: stage_offset_now <= 32'h8000_0000;
       1: stage_offset_now <= 32'h7FFF_FFFF;
       2: stage_offset_now <= 32'($signed($urandom_range(0, 2000)) - 1000);
       default: stage_offset_now <= $urandom();
     endcase
+    if (stage_frame + 1 >= FRAMES - FOLD_FRAMES) stage_offset_now <= '0;
   end
 
   always @(posedge clk) begin
@@ -757,7 +793,9 @@ module tb_nt_tc_patch;
 
   initial begin
     errors = 0;
-    for (int index = 0; index < FRAMES; index++) frames[index] = make_frame();
+    for (int index = 0; index < FRAMES; index++) begin
+      frames[index] = make_frame(index >= FRAMES - FOLD_FRAMES);
+    end
     line_base = 48'hFFFF_FFFF_FFFF - 48'($urandom_range(0, 1 << 24));
     line_step = 48'h2_8F5C + 48'($urandom_range(0, 255));
     line_counted_want = 0;
@@ -791,6 +829,7 @@ module tb_nt_tc_patch;
     require(seen_wrap > 0, "correction wrap");
     require(seen_back_to_back > 0, "back-to-back starts");
     require(seen_odd_place > 0, "PTP message at an odd offset");
+    require(seen_second_fold > 0, "trailer sum folded twice");
     $display("frames %0d a path; lane 0 and 4 starts %0d and %0d", FRAMES, seen_lane[0],
              seen_lane[1]);
     $display("IPv4 trailer %0d, zero checksum %0d, no trailer %0d; IPv6 trailer %0d, no trailer %0d",
@@ -798,6 +837,7 @@ module tb_nt_tc_patch;
              seen_ipv6_bare);
     $display("odd length %0d, full carries %0d, negative %0d, wraps %0d, back to back %0d",
              seen_odd_length, seen_long_carry, seen_negative, seen_wrap, seen_back_to_back);
+    $display("trailer sums folded twice %0d", seen_second_fold);
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS");
     $finish;
