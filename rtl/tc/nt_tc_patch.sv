@@ -29,7 +29,6 @@ module nt_tc_patch
   logic                     hold_sop;
   logic                     hold_eop;
   logic                     hold_err;
-  tx_meta_t                 hold_meta;
   logic      [ INDEX_W-1:0] hold_index;
 
   logic                     take;
@@ -62,10 +61,14 @@ module nt_tc_patch
   logic      [        63:0] new_correction;
   logic      [        17:0] old_sum;
   logic      [        17:0] new_sum_inverted;
+  logic      [        17:0] old_sum_q;
+  logic      [        17:0] new_sum_inverted_q;
+  logic      [        18:0] total;
+  logic      [        16:0] folded;
   logic      [        15:0] adjust;
 
   window_t                  window;
-  logic      [ WINDOW-1:0] window_keep;
+  logic      [  WINDOW-1:0] window_keep;
   window_t                  patched;
 
   logic                     correction_hit;
@@ -115,7 +118,8 @@ module nt_tc_patch
   assign correction_hit = correct && hits(correction_pos[POS_W-1:3], hold_index);
   assign checksum_hit = zero_checksum && hits(checksum_pos[POS_W-1:3], hold_index);
   assign length_hit = use_trailer && !length_seen && hits(length_pos[POS_W-1:3], hold_index);
-  assign trailer_hit = use_trailer && trailer_armed && corrected && hits(trailer_pos[POS_W-1:3], hold_index);
+  assign trailer_hit = use_trailer && trailer_armed && corrected
+      && hits(trailer_pos[POS_W-1:3], hold_index);
 
   // a field reaching into the next beat waits for it
   assign need_next = !hold_eop && (
@@ -166,7 +170,8 @@ module nt_tc_patch
   assign out.sop = hold_valid ? hold_sop : in.sop;
   assign out.eop = hold_valid ? hold_eop : in.eop;
   assign out.err = hold_valid ? hold_err : in.err;
-  assign out.meta = hold_valid ? hold_meta : in.meta;
+  // the egress stream holds a frame's meta over all its beats, and the MAC reads it at the start
+  assign out.meta = in.meta;
   assign out.start_ok = !hold_valid && in.start_ok;
 
   always_ff @(posedge clk) begin
@@ -179,15 +184,22 @@ module nt_tc_patch
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_index <= '0;
+    end else if (load_sop) begin
+      hold_index <= '0;
+    end else if (load_next) begin
+      hold_index <= hold_index + 1'b1;
+    end
+  end
+
   // a beat loaded behind a taken one carries that beat's patch in its low octets
   always_ff @(posedge clk) begin
     if (load_sop) begin
       hold_data <= in.data;
-      hold_index <= '0;
-      hold_meta <= in.meta;
     end else if (load_next) begin
       hold_data <= take ? patched[15:8] : in.data;
-      hold_index <= hold_index + 1'b1;
     end
     if (load_sop || load_next) begin
       hold_keep <= in.keep;
@@ -266,7 +278,7 @@ module nt_tc_patch
   end
 
   // Ones' complement change of the correction field, over two cycles. The trailer is at least
-  // 28 octets later, so the sum is ready before its beat.
+  // four beats behind the field's first beat, so the sum is ready before it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       corrected <= 1'b0;
@@ -292,11 +304,6 @@ module nt_tc_patch
       new_sum_inverted = new_sum_inverted + 18'(~new_correction[16*word+:16]);
     end
   end
-
-  logic [17:0] old_sum_q;
-  logic [17:0] new_sum_inverted_q;
-  logic [18:0] total;
-  logic [16:0] folded;
 
   always_ff @(posedge clk) begin
     old_sum_q <= old_sum;
