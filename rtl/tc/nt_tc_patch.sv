@@ -228,9 +228,7 @@ module nt_tc_patch
         no_update <= in.meta.edit.ptp_event && !in.meta.edit.no_edit
             && in.meta.edit.ptp_ipv6 && !in.meta.edit.ptp_trailer;
       end else if (take && hold_eop) begin
-        correct <= 1'b0;
-        zero_checksum <= 1'b0;
-        use_trailer <= 1'b0;
+        {correct, zero_checksum, use_trailer} <= '0;
       end
     end
   end
