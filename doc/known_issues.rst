@@ -149,6 +149,6 @@ Weaknesses
    * - One-step transparent clock and the reference model
      - ``top_host`` fails, because the reference model does not correct PTP frames yet. Its flooded IPv4 PTP frame without the trailing octets leaves every port with a zero UDP checksum, as the interface reference states, while the model expects it unchanged. The test is listed in ``dv/known_failures.txt`` until the model follows the transparent clock section.
    * - One-step transparent clock behind the R-TAG limit
-     - The edited PTP offset follows the R-TAG flag of the parser, as the transmit length does. In the case described under "R-TAG position on transmit" (an S-tag, a C-tag and an R-TAG, and one more C-tag pushed) the offset is six octets off, and the stage writes the correction six octets away from the field.
+     - The edited PTP offset follows the R-TAG flag of the parser, as the transmit length does. In the case described under "R-TAG position on transmit" (an S-tag, a C-tag and an R-TAG, one more C-tag pushed) on a port that strips the frame's R-TAG, the R-TAG stage finds no R-TAG and sends the frame whole, but the offset is taken six octets back, so the correction is written six octets ahead of the field. Insertion and rewrite keep the offset right. No test makes this case.
    * - One-step transparent clock timing
      - Not synthesized. The MAC's start decision, which follows the egress start permit, now also gives the stage's ``ready`` for a ``sop`` beat, and the correction's carry runs from the egress stream's data through a 64-bit add into the MAC's slot register.
