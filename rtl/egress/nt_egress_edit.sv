@@ -64,9 +64,12 @@ module nt_egress_edit
   assign edited_length = push ? length + LEN_W'(TAG_BYTES)
       : pop ? length - LEN_W'(TAG_BYTES) : length;
   assign tag = {edit.vid[7:0], tag_pcp, tag_dei, edit.vid[11:8], CTAG_TPID[7:0], CTAG_TPID[15:8]};
-  // the PTP message moves with the tag
+  // The PTP message moves with the tag. A pushed tag puts an R-TAG behind two tags out of the
+  // transmit stage's reach, so the frame goes on as one without an R-TAG and its length and PTP
+  // offset stay true.
   always_comb begin
     edited = edit;
+    edited.rtag_in = edit.rtag_in && !(push && edit.rtag_after_two_tags);
     edited.ptp_offset = push ? edit.ptp_offset + LEN_W'(TAG_BYTES)
         : pop ? edit.ptp_offset - LEN_W'(TAG_BYTES) : edit.ptp_offset;
   end

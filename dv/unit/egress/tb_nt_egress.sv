@@ -253,6 +253,8 @@ module tb_nt_egress;
     f.desc = '0;
     f.desc.edit = edit_t'({($bits(edit_t) + 31) / 32{$urandom}});
     f.desc.edit.no_edit = no_edit;
+    // frames here carry at most one tag ahead of an R-TAG
+    f.desc.edit.rtag_after_two_tags = 1'b0;
     f.desc.edit.tagged_in = 1'($urandom);
     if (f.desc.edit.tagged_in) begin
       f.data[12] = 8'h81;
