@@ -148,7 +148,7 @@ Weaknesses
      - Whether the UDP ports belong to an IP key is set per port, not per entry, so one port cannot hold streams identified with and without their ports.
    * - One-step transparent clock and the reference model
      - ``top_host`` fails, because the reference model does not correct PTP frames yet. Its flooded IPv4 PTP frame without the trailing octets leaves every port with a zero UDP checksum, as the interface reference states, while the model expects it unchanged. The test is listed in ``dv/known_failures.txt`` until the model follows the transparent clock section.
-   * - One-step transparent clock behind the R-TAG limit
-     - The edited PTP offset follows the R-TAG flag of the parser, as the transmit length does. In the case described under "R-TAG position on transmit" (an S-tag, a C-tag and an R-TAG, one more C-tag pushed) on a port that strips the frame's R-TAG, the R-TAG stage finds no R-TAG and sends the frame whole, but the offset is taken six octets back, so the correction is written six octets ahead of the field. Insertion and rewrite keep the offset right. No test makes this case.
+   * - R-TAG behind an S-tag and a C-tag with a pushed tag
+     - The transmit stage looks for the R-TAG behind at most two VLAN tags, so the VLAN editor clears the frame's R-TAG flag when it pushes a C-tag in front of an S-tag, a C-tag and an R-TAG. Such a frame keeps its R-TAG on a port that strips it, and gets a second R-TAG between its S-tag and its inner C-tag on a port that inserts one. Its transmit length and PTP offset are right, so a one-step message in it is corrected at its field. ``top_tc_rtag`` runs the strip case.
    * - One-step transparent clock timing
      - Not synthesized. The MAC's start decision, which follows the egress start permit, now also gives the stage's ``ready`` for a ``sop`` beat, and the correction's carry runs from the egress stream's data through a 64-bit add into the MAC's slot register.
