@@ -12,8 +12,6 @@ Features not built
 
    * - Feature
      - State
-   * - One-step transparent clock
-     - Correction fields pass unchanged, and residence time is not measured.
    * - ``make coverage`` and ``make pnr``
      - Not provided yet, so no coverage or layout figure is claimed. ``make synth`` gives the synthesis figure of the default build. ``make formal`` proves only the arbitration properties listed in the test plan.
 
@@ -162,3 +160,7 @@ Weaknesses
      - ``top_express_busy_banks``, ``top_no_buffer`` and ``top_stats`` took about 3.5, 2.8 and 2.3 minutes under the default simulator on a shared machine, past the two minutes that most top-level tests keep to. The busy-bank sweep runs 128 trials of about 350 cycles, and the buffer fill needs 2 MiB on the receive lines.
    * - Bank imbalance
      - The headroom allows 256 cells of imbalance a bank, but the first-bank rule bounds no imbalance, because cells stripe over every bank and the egress ports decide which frames stay. ``make test-buffer_stripe`` keeps the two-cell frames that start in the first and last banks on a blocked port and frees the others, then sends 60-cell frames. Bank 0 runs out with the pool at 57,152 of 61,440 cells and 4,072 cells free in bank 2, and later frames are refused. The test is listed as a known failure. A bound needs a rule on each bank's own use, such as an admission check on the fullest bank.
+   * - R-TAG behind an S-tag and a C-tag with a pushed tag
+     - The transmit stage looks for the R-TAG behind at most two VLAN tags, so the VLAN editor clears the frame's R-TAG flag when it pushes a C-tag in front of an S-tag, a C-tag and an R-TAG. Such a frame keeps its R-TAG on a port that strips it, and gets a second R-TAG between its S-tag and its inner C-tag on a port that inserts one. Its transmit length and PTP offset are right, so a one-step message in it is corrected at its field. ``top_tc_rtag`` runs the strip case.
+   * - One-step transparent clock timing
+     - Not synthesized. The MAC's start decision, which follows the egress start permit, now also gives the stage's ``ready`` for a ``sop`` beat, and the correction's carry runs from the egress stream's data through a 64-bit add into the MAC's slot register.

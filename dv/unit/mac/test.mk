@@ -18,3 +18,7 @@ $(eval $(call unit_test,mac_mm))
 
 # register bus answers
 mac_mm_FILES += $(RTL_DIR)/check/nt_reg_bus_ack_check.sv $(RTL_DIR)/check/nt_reg_bus_bind.sv
+
+# the port holds the transparent clock stages
+mac_port_FILES += -f $(RTL_DIR)/tc/tc.f
+mac_mm_FILES += -f $(RTL_DIR)/tc/tc.f
