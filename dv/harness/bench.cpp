@@ -487,11 +487,13 @@ bool Bench::traffic_idle() const {
   return host_in.idle() && model.idle();
 }
 
-bool Bench::match(int port, const std::vector<uint8_t> &data, TxFrame &matched, std::string &why) {
+bool Bench::match(int port, const std::vector<uint8_t> &data, uint64_t start_cycle, TxFrame &matched,
+                  std::string &why) {
   for (int traffic_class = NUM_CLASSES - 1; traffic_class >= 0; traffic_class--) {
     auto &queue = model.expected[port][traffic_class];
-    if (!queue.empty() && queue.front().data == data) {
+    if (!queue.empty() && model.egress_data(queue.front(), start_cycle) == data) {
       matched = queue.front();
+      matched.data = data;
       queue.pop_front();
       return true;
     }
@@ -499,7 +501,7 @@ bool Bench::match(int port, const std::vector<uint8_t> &data, TxFrame &matched, 
   for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++) {
     const auto &queue = model.expected[port][traffic_class];
     for (size_t i = 1; i < queue.size(); i++) {
-      if (queue[i].data == data) {
+      if (model.egress_data(queue[i], start_cycle) == data) {
         why = "out of order in class " + std::to_string(traffic_class) + " (expected frame " +
               std::to_string(queue.front().id) + " first, got frame " + std::to_string(queue[i].id) + ")";
         return false;
@@ -511,15 +513,16 @@ bool Bench::match(int port, const std::vector<uint8_t> &data, TxFrame &matched, 
   for (int traffic_class = 0; traffic_class < NUM_CLASSES && why.find("differs") == std::string::npos; traffic_class++) {
     for (const TxFrame &candidate : model.expected[port][traffic_class]) {
       if (candidate.data.size() != data.size()) continue;
+      std::vector<uint8_t> wanted = model.egress_data(candidate, start_cycle);
       size_t differ = 0;
       int count = 0;
       for (size_t i = 0; i < data.size(); i++) {
-        if (data[i] != candidate.data[i] && count++ == 0) differ = i;
+        if (data[i] != wanted[i] && count++ == 0) differ = i;
       }
-      if (count > 4) continue;
+      if (count > 10) continue;
       char text[96];
       snprintf(text, sizeof(text), ", differs from frame %llu of class %d at byte %zu (%02x, expected %02x)",
-               static_cast<unsigned long long>(candidate.id), traffic_class, differ, data[differ], candidate.data[differ]);
+               static_cast<unsigned long long>(candidate.id), traffic_class, differ, data[differ], wanted[differ]);
       why += text;
       break;
     }
@@ -543,7 +546,7 @@ void Bench::on_gmii_frame(const GmiiReceived &received) {
   }
   TxFrame matched;
   std::string why;
-  if (!match(received.port, received.data, matched, why)) {
+  if (!match(received.port, received.data, received.start_cycle, matched, why)) {
     error(where + ": " + why);
     return;
   }
@@ -598,7 +601,7 @@ void Bench::on_host_frame(const HostRxFrame &received) {
   host_capture.write(received.data, received.end_cycle * 2560 / 1000);
   TxFrame matched;
   std::string why;
-  if (!match(HOST_PORT, received.data, matched, why)) {
+  if (!match(HOST_PORT, received.data, received.end_cycle, matched, why)) {
     error(where + ": " + why);
     return;
   }

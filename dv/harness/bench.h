@@ -153,7 +153,7 @@ class Bench {
   void on_mm_frame(const MmReceived &received);
   void loop_receive(int from, const std::vector<uint8_t> &data, uint64_t start, uint64_t end, bool preemptable,
                     int fragments);
-  bool match(int port, const std::vector<uint8_t> &data, TxFrame &matched, std::string &why);
+  bool match(int port, const std::vector<uint8_t> &data, uint64_t start_cycle, TxFrame &matched, std::string &why);
 
   VerilatedContext *context_;
   std::unique_ptr<Vtb_nt_bridge> dut_;

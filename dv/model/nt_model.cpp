@@ -122,6 +122,7 @@ void Model::reset() {
   time_inc_frac_ = 0x8F5C28F6;
   time_increment_ = (static_cast<uint64_t>(time_inc_ns_) << 32) | time_inc_frac_;
   time_set_ns_ = time_set_sec_lo_ = time_set_sec_hi_ = time_adjust_ns_ = 0;
+  elapsed.reset(time_increment_);
 
   channels_.assign(2 * num_ports_ + 1, std::deque<Request>());
   next_pick_cycle_ = 0;
@@ -223,6 +224,8 @@ void Model::write_register(uint32_t address, uint32_t data, uint64_t cycle) {
       else
         time_inc_frac_ = data;
       time_increment_ = (static_cast<uint64_t>(time_inc_ns_) << 32) | time_inc_frac_;
+      // the elapsed count of a cycle is read four cycles ahead, so it takes the increment four cycles later
+      elapsed.set_increment(effective + ELAPSED_LEAD, time_increment_);
       break;
     }
     case reg::TIME_SET_NS: time_set_ns_ = data & 0x3FFFFFFF; break;
@@ -471,7 +474,8 @@ bool Model::admit(int port, int traffic_class, uint32_t cells) const {
 }
 
 std::vector<uint8_t> Model::edit_for_port(const RxFrame &frame, const ParsedFrame &parsed, int port, int vid,
-                                          int priority, int dei, const StreamOutcome &stream_outcome) const {
+                                          int priority, int dei, const StreamOutcome &stream_outcome,
+                                          size_t *unpadded) const {
   bool send_tagged = !(vlan_table_[vid].untagged & (1u << port));
   std::vector<uint8_t> out(frame.data.begin(), frame.data.begin() + 12);
   if (send_tagged) {
@@ -484,8 +488,30 @@ std::vector<uint8_t> Model::edit_for_port(const RxFrame &frame, const ParsedFram
   size_t rest = parsed.tagged ? 16 : 12;
   out.insert(out.end(), frame.data.begin() + rest, frame.data.end());
   stream.egress_edit(out, port, stream_outcome, send_tagged);
+  if (unpadded) *unpadded = out.size();
   if (out.size() < MIN_STORED_LENGTH) out.resize(MIN_STORED_LENGTH, 0);
   return out;
+}
+
+// one-step correction
+
+void Model::prepare_correction(const RxFrame &frame, TxFrame &out, long shift) {
+  out.ptp = moved(locate_ptp(frame.data), shift);
+  out.tc_action = tc_action(out.data, out.ptp);
+  if (out.tc_action == TcAction::NONE) return;
+  int32_t offset = frame.port == HOST_PORT ? 0 : ports_[frame.port].rx_ts_offset;
+  out.ingress_stamp = elapsed_stamp(elapsed.at(frame.start_cycle), offset);
+}
+
+uint64_t Model::residence(const TxFrame &frame, uint64_t start_cycle) const {
+  return tc_residence(frame.ingress_stamp, elapsed_stamp(elapsed.at(start_cycle), 0), ports_[frame.port].tx_ts_offset);
+}
+
+std::vector<uint8_t> Model::egress_data(const TxFrame &frame, uint64_t start_cycle) const {
+  if (frame.tc_action == TcAction::NONE || frame.tc_action == TcAction::UDP_NO_UPDATE) return frame.data;
+  std::vector<uint8_t> data = frame.data;
+  tc_patch(data, frame.ptp, residence(frame, start_cycle));
+  return data;
 }
 
 void Model::enqueue(const RxFrame &frame, const ParsedFrame &parsed, int destination, int vid, int priority, int dei,
@@ -510,7 +536,9 @@ void Model::enqueue(const RxFrame &frame, const ParsedFrame &parsed, int destina
   } else if (directed) {
     out.data = frame.data;
   } else {
-    out.data = edit_for_port(frame, parsed, destination, vid, priority, dei, stream_outcome);
+    size_t unpadded = 0;
+    out.data = edit_for_port(frame, parsed, destination, vid, priority, dei, stream_outcome, &unpadded);
+    prepare_correction(frame, out, static_cast<long>(unpadded) - static_cast<long>(frame.data.size()));
   }
 
   uint32_t cells = static_cast<uint32_t>((frame.data.size() + CELL_BYTES - 1) / CELL_BYTES);
@@ -525,6 +553,7 @@ void Model::enqueue(const RxFrame &frame, const ParsedFrame &parsed, int destina
   }
   counters_[destination][TX_FRAMES]++;
   counters_[destination][TX_BYTES] += out.data.size() + 4;
+  if (out.tc_action == TcAction::UDP_NO_UPDATE) counters_[destination][TC_NO_UPDATE]++;
   expected[destination][out.traffic_class].push_back(std::move(out));
   expected_total++;
 }

@@ -7,6 +7,7 @@
 #include <vector>
 
 #include "nt_model_stream.h"
+#include "nt_model_tc.h"
 
 namespace nt {
 
@@ -31,6 +32,7 @@ constexpr uint32_t DESCRIPTORS_PER_PORT = 2048;
 constexpr int MIN_STORED_LENGTH = 60;
 constexpr int TXTS_DEPTH = 16;
 constexpr uint32_t NS_PER_SECOND = 1000000000u;
+constexpr int ELAPSED_LEAD = 4;
 
 enum Counter {
   RX_FRAMES,
@@ -178,6 +180,11 @@ struct TxFrame {
 
   bool timestamp_request = false;
   uint8_t timestamp_tag = 0;
+
+  // one-step correction, finished when the frame starts on the line
+  TcAction tc_action = TcAction::NONE;
+  PtpLocation ptp;
+  uint64_t ingress_stamp = 0;
 };
 
 struct TableResult {
@@ -255,6 +262,11 @@ class Model {
   PtpTime time_at(uint64_t cycle) const;
   PtpTime time_with_offset(uint64_t cycle, int32_t offset_ns) const;
 
+  // the frame as it leaves a port whose start character is in `start_cycle`
+  std::vector<uint8_t> egress_data(const TxFrame &frame, uint64_t start_cycle) const;
+  uint64_t residence(const TxFrame &frame, uint64_t start_cycle) const;
+  ElapsedCount elapsed;
+
   uint64_t counter(int port, int n) const { return counters_[port][n]; }
   void add_count(int port, int n, uint64_t amount = 1) { counters_[port][n] += amount; }
   int num_ports() const { return num_ports_; }
@@ -296,7 +308,8 @@ class Model {
   void enqueue(const RxFrame &frame, const ParsedFrame &parsed, int destination, int vid, int priority, int dei,
                int reason, uint64_t pick_cycle, bool directed, bool &refused, const StreamOutcome &stream);
   std::vector<uint8_t> edit_for_port(const RxFrame &frame, const ParsedFrame &parsed, int port, int vid, int priority,
-                                     int dei, const StreamOutcome &stream) const;
+                                     int dei, const StreamOutcome &stream, size_t *unpadded = nullptr) const;
+  void prepare_correction(const RxFrame &frame, TxFrame &out, long shift);
   bool admit(int port, int traffic_class, uint32_t cells) const;
   int rx_error(const RxFrame &frame) const;
 
