@@ -36,6 +36,7 @@ int main(int argc, char **argv) {
   std::vector<nt::TopTest> tests = nt::top_tests();
   tests.insert(tests.end(), nt::top_stream_tests().begin(), nt::top_stream_tests().end());
   tests.insert(tests.end(), nt::top_egress_tests().begin(), nt::top_egress_tests().end());
+  tests.insert(tests.end(), nt::top_tc_tests().begin(), nt::top_tc_tests().end());
   const nt::TopTest *test = nullptr;
   for (const nt::TopTest &entry : tests) {
     if (options.test == entry.name) test = &entry;

@@ -16,5 +16,6 @@ struct TopTest {
 const std::vector<TopTest> &top_tests();
 const std::vector<TopTest> &top_egress_tests();
 const std::vector<TopTest> &top_stream_tests();
+const std::vector<TopTest> &top_tc_tests();
 
 }  // namespace nt

@@ -105,6 +105,13 @@ $(eval $(call top_test,egress_reset,default,egress_reset,59,900))
 $(eval $(call top_test,min_egress_regression,min,egress_regression,61,2400))
 $(eval $(call top_test,max_egress_regression,max,egress_regression,62,2400))
 
+# one-step transparent clock
+$(eval $(call top_test,tc,default,tc,71,900))
+$(eval $(call top_test,tc_s4,default,tc_s4,72,900))
+$(eval $(call top_test,tc_udp,default,tc_udp,73,900))
+$(eval $(call top_test,tc_preempt,default,tc_preempt,74,900))
+$(eval $(call top_test,tc_verilator,check,tc_udp,75,900))
+
 # rewrite the scapy frame sets under dv/tests/cases/top
 TOP_VENV = $(TOP_BUILD)/venv
 .PHONY: top-frames

@@ -122,7 +122,7 @@ std::vector<uint8_t> ptp_frame(const PtpFrameSpec &spec) {
   for (int i = 0; i < spec.trailer; i++)
     payload.push_back(static_cast<uint8_t>(i < 2 ? spec.trailer_value >> (8 - 8 * i) : 0));
   uint16_t udp_length = static_cast<uint16_t>(UDP_HEADER + payload.size());
-  uint16_t port = ptp_event(spec.message_type) ? ptp::EVENT_PORT : ptp::GENERAL_PORT;
+  uint16_t port = spec.udp_port ? spec.udp_port : ptp_event(spec.message_type) ? ptp::EVENT_PORT : ptp::GENERAL_PORT;
   bool ipv6 = spec.transport == PtpTransport::IPV6;
 
   uint8_t source_address[16] = {};

@@ -41,6 +41,8 @@ struct PtpFrameSpec {
   int trailer = 0;
   uint16_t trailer_value = 0;
   bool zero_checksum = false;
+  // UDP ports; zero takes 319 for event messages and 320 for general ones
+  uint16_t udp_port = 0;
 };
 
 // message length of the PTP message alone, without TLVs
