@@ -44,6 +44,7 @@ void start(Bench &bench) {
     bench.add_static(station_mac(port), TAGGED_VID, static_cast<uint16_t>(1u << port));
   }
   bench.add_static(station_mac(HOST_PORT), 1, 1u << HOST_PORT);
+  bench.write_vlan(TAGGED_VID, static_cast<uint16_t>((1u << NUM_PORTS) - 1), 0);
 }
 
 void finish_checks(Bench &bench) {
@@ -197,6 +198,7 @@ void tshark_corrections(Bench &bench, const TcStats &stats) {
     char line[1024];
     size_t index = 0;
     uint64_t compared = 0;
+    uint64_t good_checksums = 0;
     while (fgets(line, sizeof(line), pipe)) {
       if (strstr(line, "Running as user")) continue;
       std::vector<std::string> fields;
@@ -219,9 +221,10 @@ void tshark_corrections(Bench &bench, const TcStats &stats) {
         break;
       }
       const auto &want = expected[index++];
-      // status 0 is a bad checksum, 1 good, 2 not checked (zero)
-      if (fields[1] == "0" || fields[1] == "Bad")
-        bench.error("tshark on " + path + " frame " + fields[0] + ": bad UDP checksum");
+      // checksum status 0 is bad, 1 good, 3 absent (zero over IPv4) and 4 illegal (zero over IPv6)
+      if (fields[1] == "0" || fields[1] == "4")
+        bench.error("tshark on " + path + " frame " + fields[0] + ": UDP checksum status " + fields[1]);
+      good_checksums += fields[1] == "1";
       if (!want.first) continue;
       if (fields[2].empty()) {
         bench.error("tshark on " + path + " frame " + fields[0] + ": no correction field");
@@ -242,7 +245,8 @@ void tshark_corrections(Bench &bench, const TcStats &stats) {
     if (index != expected.size())
       bench.error("tshark on " + path + ": " + std::to_string(index) + " frames, " + std::to_string(expected.size()) +
                   " delivered");
-    printf("  tshark: port %d, %llu correction fields compared\n", port, static_cast<unsigned long long>(compared));
+    printf("  tshark: port %d, %llu correction fields compared, %llu UDP checksums good\n", port,
+           static_cast<unsigned long long>(compared), static_cast<unsigned long long>(good_checksums));
   }
 }
 
@@ -391,7 +395,7 @@ constexpr int S4_BLOCKER_PORTS[] = {6, 1, 2, 5};
 constexpr int S4_BLOCKER_LENGTH = 1800;
 constexpr uint64_t S4_BLOCKER_LEAD = 270;
 
-S4Run s4_attempt(Bench &bench, int last_blocker) {
+S4Run s4_attempt(Bench &bench, int short_blocker) {
   S4Run run;
   bench.drain(DRAIN_LIMIT);
   bench.run(50);
@@ -409,7 +413,7 @@ S4Run s4_attempt(Bench &bench, int last_blocker) {
   // the first blocker is the short one, sized so that the Sync waits 2,000 ns
   while (bench.cycle + S4_BLOCKER_LEAD < ingress_cycle) bench.tick();
   for (int from : S4_BLOCKER_PORTS) {
-    int length = from == S4_BLOCKER_PORTS[0] ? last_blocker : S4_BLOCKER_LENGTH;
+    int length = from == S4_BLOCKER_PORTS[0] ? short_blocker : S4_BLOCKER_LENGTH;
     bench.send(from, line_frame(udp_frame(station_mac(S4_OUT), station_mac(from, 3), length - FCS_BYTES,
                                           next_payload_id++)));
   }
@@ -444,7 +448,10 @@ void s4_case(Bench &bench, int32_t rx_offset, int32_t tx_offset) {
   bench.write(reg::port(S4_IN, reg::RX_TS_OFFSET), static_cast<uint32_t>(rx_offset));
   bench.write(reg::port(S4_OUT, reg::TX_TS_OFFSET), static_cast<uint32_t>(tx_offset));
   const uint64_t wanted_cycles = S4_RESIDENCE_NS * 1000 / S4_CYCLE_PS;
+  // the Sync's wait grows by about a cycle for every four bytes of the short blocker, which the secant refines
   int blocker = 1000;
+  int previous_blocker = 0;
+  int64_t previous_cycles = 0;
   S4Run run;
   for (int attempt = 0; attempt < 8; attempt++) {
     run = s4_attempt(bench, blocker);
@@ -452,11 +459,19 @@ void s4_case(Bench &bench, int32_t rx_offset, int32_t tx_offset) {
       bench.error("S4: the Sync was not delivered");
       return;
     }
-    printf("  attempt %d: last blocker %d bytes, residence %llu cycles\n", attempt, blocker,
+    printf("  attempt %d: short blocker %d bytes, residence %llu cycles\n", attempt, blocker,
            static_cast<unsigned long long>(run.residence_cycles));
-    if (run.residence_cycles == wanted_cycles) break;
-    blocker += 8 * static_cast<int>(static_cast<int64_t>(wanted_cycles) - static_cast<int64_t>(run.residence_cycles));
-    blocker = std::max(64, std::min(2000, blocker));
+    int64_t cycles = static_cast<int64_t>(run.residence_cycles);
+    int64_t missing = static_cast<int64_t>(wanted_cycles) - cycles;
+    if (missing == 0) break;
+    double bytes_per_cycle = 4.0;
+    if (attempt > 0 && cycles != previous_cycles)
+      bytes_per_cycle = static_cast<double>(blocker - previous_blocker) / static_cast<double>(cycles - previous_cycles);
+    previous_blocker = blocker;
+    previous_cycles = cycles;
+    int step = static_cast<int>(std::lround(bytes_per_cycle * static_cast<double>(missing)));
+    if (step == 0) step = missing > 0 ? 1 : -1;
+    blocker = std::max(64, std::min(S4_BLOCKER_LENGTH - 8, blocker + step));
   }
   if (run.residence_cycles != wanted_cycles) {
     bench.error("S4: no attempt held the Sync exactly 2,000 ns");
@@ -533,9 +548,9 @@ void test_tc_udp(Bench &bench) {
 
   printf("top_tc_udp:\n");
   print_stats(stats);
-  require(bench, stats, TcAction::UDP_TRAILER, 100, "IPv4 and IPv6 with a trailer");
-  require(bench, stats, TcAction::UDP_CLEAR, 50, "IPv4 without a trailer");
-  require(bench, stats, TcAction::UDP_NO_UPDATE, 25, "IPv6 without a trailer");
+  require(bench, stats, TcAction::UDP_TRAILER, 96, "IPv4 and IPv6 with a trailer");
+  require(bench, stats, TcAction::UDP_CLEAR, 64, "IPv4 without a trailer");
+  require(bench, stats, TcAction::UDP_NO_UPDATE, 32, "IPv6 without a trailer");
   tshark_corrections(bench, stats);
 }
 
