@@ -1,5 +1,7 @@
 #include "ptp_frames.h"
 
+#include <algorithm>
+
 namespace nt {
 
 namespace {
@@ -63,6 +65,12 @@ std::vector<uint8_t> ptp_message(const PtpFrameSpec &spec) {
   message[HEADER_LENGTH] = 0;
   message[HEADER_LENGTH + 6] &= 0x1F;
 
+  // a management message is a GET with the empty management TLV
+  if (spec.message_type == ptp::MANAGEMENT) {
+    const uint8_t tail[] = {0, 0, 0, 0, 0x00, 0x01, 0x00, 0x02, 0x00, 0x00};
+    std::copy(tail, tail + sizeof(tail), message.end() - sizeof(tail));
+  }
+
   if (spec.tlv_bytes >= 10) {
     put16(message, TLV_ORGANIZATION_EXTENSION);
     put16(message, static_cast<uint16_t>(spec.tlv_bytes - 4));
@@ -92,7 +100,6 @@ int ptp_base_length(int message_type) {
     case ptp::DELAY_REQ:
     case ptp::FOLLOW_UP:
     case ptp::SIGNALING: return 44;
-    case ptp::MANAGEMENT: return 48;
     case ptp::ANNOUNCE: return 64;
     default: return 54;
   }
