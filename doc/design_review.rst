@@ -67,7 +67,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - An incremental update of a zero IPv4 UDP checksum gives a wrong non-zero value, and the IPv6 checksum field passes before the correction field.
      - high
      - The checksum is left alone and the two octets after the PTP message compensate; a zero IPv4 checksum stays zero; without the octets IPv4 gets a zero checksum and IPv6 is forwarded without correction and counted.
-     - not yet covered (the transparent clock is not built); ``parser`` covers the trailing-octet detection
+     - ``top_tc_udp`` (each case with Sync, Delay_Req, Pdelay_Req and Pdelay_Resp, checked by ``tshark`` with UDP checksum validation and by a ones' complement sum over every datagram, corrections read back by ``tshark``); ``top_tc_preempt`` (IPv6 with the trailing octets, cut by express frames); ``parser`` covers the trailing-octet detection
    * - R12
      - Learning in maintenance slots let two frames from one new source insert it twice; frames toward a briefly unready host were dropped; a software delete during an insert could be undone.
      - medium

@@ -422,6 +422,12 @@ S4Run s4_attempt(Bench &bench, int short_blocker) {
   spec.correction = 0x123456789ll;
   run.correction_in = spec.correction;
   uint64_t id = bench.send(S4_IN, line_frame(ptp_frame(spec)));
+  // times of day are taken as they pass, since a later change moves the model's time origin
+  PtpTime in = bench.model.time_at(bench.cycle);
+  PtpTime out;
+  bench.on_egress = [&bench, &out, id](const GmiiReceived &received, const TxFrame &matched) {
+    if (matched.id == id) out = bench.model.time_at(received.start_cycle);
+  };
 
   // -500 ns once the Sync is queued behind the long frames
   bench.run(150);
@@ -429,11 +435,11 @@ S4Run s4_attempt(Bench &bench, int short_blocker) {
   bench.write(reg::TIME_CMD, 2);
   bench.drain(DRAIN_LIMIT);
 
+  bench.on_egress = nullptr;
   const Delivery *delivery = delivery_of(bench, id);
   if (!delivery) return run;
   uint64_t start = bench.sent[id].start_cycle;
-  PtpTime in = bench.model.time_at(start);
-  PtpTime out = bench.model.time_at(delivery->start_cycle);
+  if (start != ingress_cycle) bench.error("S4: Sync started at cycle " + std::to_string(start));
   run.delivered = true;
   run.ingress_ns = in.nanoseconds;
   run.residence_cycles = delivery->start_cycle - start;
