@@ -344,7 +344,7 @@ Running
 Limits
 ======
 
-The model applies the admission rule with the class, port and pool counts taken as empty, so admission is checked only at the reset thresholds and at thresholds that decide a copy alone (a class that holds no cells, a class reserve, a port limit of two cells, a headroom that leaves the pool two cells). A copy enqueued toward a port in link fault is counted in ``DROP_LINK`` at once, which holds because the tests keep that port otherwise idle. The model does not know the slots of table commands, aging steps and flush steps, so it cannot predict a learn skipped after one of them; the tests keep learning away from table commands, and a learn that meets an aging step of its set while a short period runs would be reported falsely. Every count in the tests stays under 2^32, so the shared high-word latch is checked with a latch that holds zero. Admission drops of a port with ``TX_ENABLE`` clear and a change of the time increment are not driven by any test.
+The model applies the admission rule with the class, port and pool counts taken as empty, so admission is checked only at the reset thresholds and at thresholds that decide a copy alone (a class that holds no cells, a class reserve, a port limit of two cells, a headroom that leaves the pool two cells). A copy enqueued toward a port in link fault is counted in ``DROP_LINK`` at once, which holds because the tests keep that port otherwise idle. The model does not know the slots of table commands, aging steps and flush steps, so it cannot predict a learn skipped after one of them; the tests keep learning away from table commands, and a learn that meets an aging step of its set while a short period runs would be reported falsely. Every count in the tests stays under 2^32, so the shared high-word latch is checked with a latch that holds zero. Admission drops of a port with ``TX_ENABLE`` clear are not driven by any test, and a change of the time increment only by the transparent clock tests.
 
 The MAC merge and scheduler tests have limits of their own:
 
@@ -355,6 +355,12 @@ The MAC merge and scheduler tests have limits of their own:
 * A frame dropped in reassembly takes a pipeline slot in the design but not in the model, so a pick right after one can be a cycle late in the model. No check depends on the cycle of such a pick.
 * A fragment that starts within 40 cycles after the hold takes effect is not reported, to allow for the fragment that was on the line and the latency of the hold.
 * The verify timer is run only in its 1,024-cycle test unit (``MM_CTRL.FAST_TIMER``); the millisecond timer would take about nine minutes a verify.
+
+The transparent clock tests have limits of their own:
+
+* The egress start of a corrected frame is taken from the line, so the tests check the correction for the start that was seen, not the cycle of the start itself. The start is checked against the scheduling rules as for every other frame.
+* The common strict priority check is off in these tests. Short PTP frames of random classes wait behind a busy line, and a port can read two of them whole, and so pick both, before a frame of a higher class arrives; the check allows one.
+* Residences longer than the 2^32 ns wrap of the elapsed count, and frames that end before their trailing octets, are not sent.
 
 Cases for units not yet built
 =============================

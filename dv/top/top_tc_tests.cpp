@@ -4,6 +4,7 @@
 #include <cstdlib>
 #include <cstring>
 #include <map>
+#include <set>
 
 #include "bench.h"
 #include "frame_builder.h"
@@ -139,6 +140,10 @@ struct TcStats {
 };
 
 void watch_corrections(Bench &bench, TcStats &stats) {
+  // Short PTP frames of random classes queue behind a busy line, where a port can read two of them whole and so
+  // pick both before a higher class arrives. The common strict priority check allows one such frame, so it is
+  // left to the priority tests here.
+  for (int port = 0; port < NUM_PORTS; port++) bench.strict_priority[port] = false;
   bench.on_egress = [&bench, &stats](const GmiiReceived &received, const TxFrame &matched) {
     stats.actions[matched.tc_action]++;
     bool ptp = matched.ptp.found;
@@ -588,6 +593,7 @@ void test_tc_preempt(Bench &bench) {
 
   // the express frame lands at a later point of the Sync each time, so the cut sweeps over the correction field
   uint64_t cut_frames = 0;
+  std::set<size_t> cuts;
   for (int delay = 0; delay < 48; delay++) {
     PtpFrameSpec spec = ptp_spec(bench, in, out, ptp::SYNC, PtpTransport::IPV6);
     spec.tags = {VlanTag{TPID_CTAG, PREEMPTABLE_PCP, 0, 1}};
@@ -595,6 +601,7 @@ void test_tc_preempt(Bench &bench) {
     spec.trailer_value = static_cast<uint16_t>(delay * 0x0405);
     spec.tlv_bytes = 400;
     uint64_t before = continuations(bench.mm_receivers[out]);
+    size_t logged = bench.mm_receivers[out].log.size();
     uint64_t id = bench.send(in, line_frame(ptp_frame(spec)));
     bench.run(static_cast<uint64_t>(35 + delay * 2));
     bench.send(express_from, line_frame(udp_frame(station_mac(out), station_mac(express_from, 4), 60,
@@ -602,6 +609,9 @@ void test_tc_preempt(Bench &bench) {
     bench.drain(DRAIN_LIMIT);
     if (!delivery_of(bench, id)) bench.error("preempted Sync " + std::to_string(id) + " was not delivered");
     cut_frames += continuations(bench.mm_receivers[out]) > before;
+    const auto &log = bench.mm_receivers[out].log;
+    for (size_t k = logged; k < log.size(); k++)
+      if (log[k].kind == 'S' && !log[k].final) cuts.insert(log[k].bytes - FCS_BYTES);
   }
 
   // a Sync that arrives cut into fragments on its own ingress, and is cut again on the way out
@@ -620,9 +630,20 @@ void test_tc_preempt(Bench &bench) {
   }
   finish_checks(bench);
 
-  printf("top_tc_preempt: %llu of 48 Syncs cut on the egress line\n", static_cast<unsigned long long>(cut_frames));
+  // the Sync leaves untagged, so its correction field is octets 70 to 77
+  const size_t field = 14 + 40 + 8 + ptp::CORRECTION_OFFSET;
+  std::string cut_list;
+  bool across = false;
+  for (size_t cut : cuts) {
+    cut_list += " " + std::to_string(cut);
+    across = across || (cut > field && cut < field + 8);
+  }
+  printf("top_tc_preempt: %llu of 48 Syncs cut on the egress line, after octets%s\n",
+         static_cast<unsigned long long>(cut_frames), cut_list.c_str());
   print_stats(stats);
   if (cut_frames < 24) bench.error("fewer than 24 Syncs were cut by the express frame");
+  if (!across || cuts.empty() || *cuts.begin() > field)
+    bench.error("no cut before the correction field and across it");
   require(bench, stats, TcAction::UDP_TRAILER, 51, "IPv6 Syncs corrected");
   tshark_corrections(bench, stats);
 }
