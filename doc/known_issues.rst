@@ -148,3 +148,5 @@ Weaknesses
      - A stream table command reads the table only in maintenance slots, so it has no time bound while frames are picked in nearly every cycle.
    * - Port fields of IP stream keys
      - Whether the UDP ports belong to an IP key is set per port, not per entry, so one port cannot hold streams identified with and without their ports.
+   * - Transparent clock tests take the egress start from the line
+     - The scoreboard applies the correction for the start character it saw, so the tests check the residence given the start, and the start itself only by the scheduling rules every test applies. The common strict priority check is off in the transparent clock tests, because short PTP frames of random classes behind a busy line can be picked two at a time before a higher class arrives.

@@ -335,6 +335,9 @@ Three checks are made on every frame the transparent clock tests see on the line
    * - ``top_tc_verilator``
      - ``top_tc_udp`` on the default build compiled by Verilator.
      - Verilator cross-check
+   * - ``top_min_tc``
+     - ``top_tc_udp`` on the minimum build, with four rounds in place of eight.
+     - minimum build
 
 Running
 =======

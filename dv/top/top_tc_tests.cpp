@@ -536,7 +536,9 @@ void test_tc_udp(Bench &bench) {
   const UdpCase cases[] = {{PtpTransport::IPV4, 2, false}, {PtpTransport::IPV4, 2, true},
                            {PtpTransport::IPV4, 0, false}, {PtpTransport::IPV4, 0, true},
                            {PtpTransport::IPV6, 2, false}, {PtpTransport::IPV6, 0, false}};
-  for (int round = 0; round < 8; round++) {
+  // fewer rounds on the minimum build, which is compiled without optimization
+  const int rounds = NUM_PORTS == 8 ? 8 : 4;
+  for (int round = 0; round < rounds; round++) {
     for (const UdpCase &udp : cases) {
       for (int type : types) {
         int to = any_port(bench.random);
@@ -548,7 +550,7 @@ void test_tc_udp(Bench &bench) {
         // trailers of zero and all ones, and TLVs that make the message length odd
         uint32_t value = trailer_value(bench.random);
         spec.trailer_value = static_cast<uint16_t>(round == 0 ? 0 : round == 1 ? 0xFFFF : value);
-        if (round >= 6) spec.tlv_bytes = 11 + 2 * (round - 6);
+        if (round >= rounds - 2) spec.tlv_bytes = 11 + 2 * (round - rounds + 2);
         if (round % 2 == 0) background(bench, to, 1);
         bench.send(from, line_frame(ptp_frame(spec)));
       }
@@ -559,9 +561,10 @@ void test_tc_udp(Bench &bench) {
 
   printf("top_tc_udp:\n");
   print_stats(stats);
-  require(bench, stats, TcAction::UDP_TRAILER, 96, "IPv4 and IPv6 with a trailer");
-  require(bench, stats, TcAction::UDP_CLEAR, 64, "IPv4 without a trailer");
-  require(bench, stats, TcAction::UDP_NO_UPDATE, 32, "IPv6 without a trailer");
+  const uint64_t per_case = 4 * static_cast<uint64_t>(rounds);
+  require(bench, stats, TcAction::UDP_TRAILER, 3 * per_case, "IPv4 and IPv6 with a trailer");
+  require(bench, stats, TcAction::UDP_CLEAR, 2 * per_case, "IPv4 without a trailer");
+  require(bench, stats, TcAction::UDP_NO_UPDATE, per_case, "IPv6 without a trailer");
   tshark_corrections(bench, stats);
 }
 
