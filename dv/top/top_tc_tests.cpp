@@ -103,6 +103,11 @@ bool datagram_checksum_good(const std::vector<uint8_t> &frame, std::string &why)
     add(ip + 12, 8);
   } else if (ethertype == 0x86DD) {
     udp = ip + 40;
+    int next = frame[ip + 6];
+    while (next == 0 || next == 43 || next == 60) {
+      next = frame[udp];
+      udp += 8 * (static_cast<size_t>(frame[udp + 1]) + 1);
+    }
     udp_length = static_cast<size_t>(frame[udp + 4] << 8 | frame[udp + 5]);
     if (frame[udp + 6] == 0 && frame[udp + 7] == 0) {
       why = "zero UDP checksum over IPv6";
@@ -460,7 +465,7 @@ void s4_case(Bench &bench, int32_t rx_offset, int32_t tx_offset) {
   bench.write(reg::port(S4_OUT, reg::TX_TS_OFFSET), static_cast<uint32_t>(tx_offset));
   const uint64_t wanted_cycles = S4_RESIDENCE_NS * 1000 / S4_CYCLE_PS;
   // the Sync's wait grows by about a cycle for every four bytes of the short blocker, which the secant refines
-  int blocker = 1000;
+  int blocker = 1400;
   int previous_blocker = 0;
   int64_t previous_cycles = 0;
   S4Run run;
@@ -551,6 +556,8 @@ void test_tc_udp(Bench &bench) {
         uint32_t value = trailer_value(bench.random);
         spec.trailer_value = static_cast<uint16_t>(round == 0 ? 0 : round == 1 ? 0xFFFF : value);
         if (round >= rounds - 2) spec.tlv_bytes = 11 + 2 * (round - rounds + 2);
+        // IPv4 options or an IPv6 hop-by-hop header on every Delay_Req and on the Syncs of every third round
+        if (type == ptp::DELAY_REQ || (round % 3 == 2 && type == ptp::SYNC)) spec.ip_extension = 1 + round % 10;
         if (round % 2 == 0) background(bench, to, 1);
         bench.send(from, line_frame(ptp_frame(spec)));
       }

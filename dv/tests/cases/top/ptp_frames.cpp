@@ -154,24 +154,33 @@ std::vector<uint8_t> ptp_frame(const PtpFrameSpec &spec) {
     destination_address[3] = 129;
   }
 
+  // IPv4 options of no-operations, or an IPv6 hop-by-hop header holding one PadN option
+  size_t extension = static_cast<size_t>(spec.ip_extension ? (ipv6 ? 8 : 4 * spec.ip_extension) : 0);
   size_t ip_start = frame.size() + 2;
   if (ipv6) {
     put16(frame, ETHERTYPE_IPV6);
     frame.insert(frame.end(), {0x60, 0x00, 0x00, 0x00});
-    put16(frame, udp_length);
-    frame.push_back(IP_PROTOCOL_UDP);
+    put16(frame, static_cast<uint16_t>(extension + udp_length));
+    frame.push_back(extension ? 0 : IP_PROTOCOL_UDP);
     frame.push_back(1);
   } else {
     put16(frame, ETHERTYPE_IPV4);
-    frame.insert(frame.end(), {0x45, 0x00});
-    put16(frame, static_cast<uint16_t>(IPV4_HEADER + udp_length));
+    frame.push_back(static_cast<uint8_t>(0x45 + extension / 4));
+    frame.push_back(0);
+    put16(frame, static_cast<uint16_t>(IPV4_HEADER + extension + udp_length));
     put16(frame, spec.sequence);
     frame.insert(frame.end(), {0x00, 0x00, 0x01, IP_PROTOCOL_UDP, 0x00, 0x00});
   }
   frame.insert(frame.end(), source_address, source_address + address_bytes);
   frame.insert(frame.end(), destination_address, destination_address + address_bytes);
+  if (ipv6 && extension) {
+    frame.insert(frame.end(), {IP_PROTOCOL_UDP, 0x00, 0x01, 0x04, 0x00, 0x00, 0x00, 0x00});
+  } else if (extension) {
+    frame.insert(frame.end(), extension, 0x01);
+  }
   if (!ipv6) {
-    uint16_t header_sum = static_cast<uint16_t>(~fold(sum_words(&frame[ip_start], IPV4_HEADER, 0)));
+    size_t header = IPV4_HEADER + extension;
+    uint16_t header_sum = static_cast<uint16_t>(~fold(sum_words(&frame[ip_start], header, 0)));
     frame[ip_start + 10] = static_cast<uint8_t>(header_sum >> 8);
     frame[ip_start + 11] = static_cast<uint8_t>(header_sum);
   }

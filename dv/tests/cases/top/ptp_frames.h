@@ -43,6 +43,8 @@ struct PtpFrameSpec {
   bool zero_checksum = false;
   // UDP ports; zero takes 319 for event messages and 320 for general ones
   uint16_t udp_port = 0;
+  // IPv4 option words (1 to 10), or for IPv6 any non-zero value for one hop-by-hop header
+  int ip_extension = 0;
 };
 
 // message length of the PTP message alone, without TLVs
