@@ -460,12 +460,12 @@ S4Run s4_attempt(Bench &bench, int short_blocker) {
   return run;
 }
 
-void s4_case(Bench &bench, int32_t rx_offset, int32_t tx_offset) {
+// `blocker` starts from the length that held the last Sync 2,000 ns
+void s4_case(Bench &bench, int32_t rx_offset, int32_t tx_offset, int &blocker) {
   bench.write(reg::port(S4_IN, reg::RX_TS_OFFSET), static_cast<uint32_t>(rx_offset));
   bench.write(reg::port(S4_OUT, reg::TX_TS_OFFSET), static_cast<uint32_t>(tx_offset));
   const uint64_t wanted_cycles = S4_RESIDENCE_NS * 1000 / S4_CYCLE_PS;
   // the Sync's wait grows by about a cycle for every four bytes of the short blocker, which the secant refines
-  int blocker = 1400;
   int previous_blocker = 0;
   int64_t previous_cycles = 0;
   S4Run run;
@@ -507,9 +507,10 @@ void s4_case(Bench &bench, int32_t rx_offset, int32_t tx_offset) {
 void test_tc_s4(Bench &bench) {
   start(bench);
   bench.write(reg::TIME_INC_FRAC, S4_INC_FRAC);
-  s4_case(bench, 0, 0);
-  s4_case(bench, 37, -120);
-  s4_case(bench, -250, 400);
+  int blocker = 1400;
+  s4_case(bench, 0, 0, blocker);
+  s4_case(bench, 37, -120, blocker);
+  s4_case(bench, -250, 400, blocker);
   finish_checks(bench);
 }
 
