@@ -310,7 +310,7 @@ One-step transparent clock
 
 The model keeps the elapsed count of the time section of the interface reference beside the time of day: it follows every change of the increment four cycles after the time does and ignores sets and adjustments. Each frame that leaves a network port carries, in the model's queue, its ingress elapsed stamp (32 bits of nanoseconds and 16 of fraction, with ``RX_TS_OFFSET`` of its ingress port) and the place of its PTP message after the editor's tag and R-TAG changes. The correction cannot be known before the frame starts, so the scoreboard finishes it when a frame arrives at the port's monitor: it takes the cycle of the start character that the monitor saw (of the start fragment for a preempted frame), adds ``TX_TS_OFFSET`` and applies the correction, trailer and checksum rules of the transparent clock reference to the expected bytes before comparing them. Every test that sends one-step event messages to a network port therefore checks their correction fields and checksums byte for byte. ``top_host`` is the only earlier test that forwards one (a Delay_Req over IPv4 without the trailing octets, flooded to every port from port 2).
 
-The PTP frames come from the C++ builder in ``ptp_frames.cpp``: every message type with or without the two-step flag, over Ethernet, IPv4 and IPv6, with up to two tags, IPv4 options or an IPv6 hop-by-hop header, an organization extension TLV of any length (odd lengths give an odd ``messageLength``), the two trailing octets with a chosen value, and a zero or computed UDP checksum. Correction values are drawn from zero, small values, values whose low words carry into the upper ones, negative values and any 64-bit value.
+The PTP frames come from the C++ builder in ``ptp_frames.cpp``: every message type with or without the two-step flag, over Ethernet, IPv4 and IPv6, with up to two tags, IPv4 options or an IPv6 hop-by-hop header, an organization extension TLV of any length (odd lengths give an odd ``messageLength``), the two trailing octets with a chosen value, and a zero or computed UDP checksum. Correction values are drawn from zero, small values, values whose low words carry into the upper ones, negative values, values with every word near ``0xFFFF`` and any 64-bit value.
 
 Three checks are made on every frame the transparent clock tests see on the line, apart from the model. Every UDP datagram is summed with its pseudo header in the test itself, and the sum must be ``0xFFFF`` (a zero checksum passes over IPv4 and fails over IPv6). ``tshark -o udp.check_checksum:TRUE`` must report no bad or illegal checksum, and its fields ``ptp.v2.correction.ns`` and ``ptp.v2.correction.subns`` must equal the model's correction of the same frame in capture order. Each test also fails when fewer frames than it planned reach a case.
 
@@ -327,7 +327,7 @@ Three checks are made on every frame the transparent clock tests see on the line
      - The review case exactly. The increment is set to 2.5 ns so that 2,000 ns is 800 cycles, the time is set so that the Sync's start character is received at 1,000,000 ns, four long frames from other ports queue ahead of it on its egress port, and the shortest of them is resized until the Sync starts exactly 800 cycles after it was received. An adjustment of -500 ns is made while it waits. The correction must grow by exactly 2,000 ns plus ``TX_TS_OFFSET`` less ``RX_TS_OFFSET``, while the time of day moved 1,500 ns, with offsets of zero, (37, -120) and (-250, 400).
      - S4
    * - ``top_tc_udp``
-     - The four cases of review case R11 and IPv6 with the trailing octets, for Sync, Delay_Req, Pdelay_Req and Pdelay_Resp, eight rounds of each with random tags, correction values and trailers (zero and ``0xFFFF`` in the first two rounds, odd message lengths in the last two), IPv4 options or an IPv6 hop-by-hop header on every Delay_Req and on the Syncs of every third round, random port offsets and a trimmed rate: 96 frames with the octets, 64 IPv4 frames without them (half with a zero checksum) and 32 IPv6 frames without them, which must count in ``TC_NO_UPDATE``.
+     - The four cases of review case R11 and IPv6 with the trailing octets, for Sync, Delay_Req, Pdelay_Req and Pdelay_Resp, eight rounds of each with random tags, correction values and trailers (``0x0000``, ``0xFFFF``, ``0xFFFE`` and ``0x0001`` in the first four rounds, odd message lengths in the last two), IPv4 options or an IPv6 hop-by-hop header on every Delay_Req and on the Syncs of every third round, random port offsets and a trimmed rate: 96 frames with the octets, 64 IPv4 frames without them (half with a zero checksum) and 32 IPv6 frames without them, which must count in ``TC_NO_UPDATE``.
      - R11
    * - ``top_tc_preempt``
      - MAC merge on the egress port with classes 0 to 3 preemptable. A 514-byte one-step Sync over IPv6 with the trailing octets, in class 1, is followed by a 64-byte express frame from another port whose arrival moves one cycle later each time over 48 frames, so the cut falls before, across and after the correction field. Three more Syncs arrive already cut into two fragments on their own ingress port (at 64, 72 and 128 bytes) and are cut again on the way out. The partner's receiver reassembles each one, and its correction and checksum are compared after reassembly. At least 24 of the first 48 must be cut.

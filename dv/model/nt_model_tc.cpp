@@ -20,6 +20,8 @@ constexpr uint16_t PTP_EVENT_PORT = 319;
 constexpr uint16_t PTP_GENERAL_PORT = 320;
 constexpr size_t CORRECTION = 8;
 constexpr int TRAILER_BYTES = 2;
+// a shorter message keeps its trailer, though its correction is updated
+constexpr int MIN_TRAILER_MESSAGE = 44;
 constexpr uint64_t STAMP_MASK = (1ull << 48) - 1;
 
 uint16_t be16(const std::vector<uint8_t> &data, size_t offset) {
@@ -160,7 +162,7 @@ TcAction tc_patch(std::vector<uint8_t> &frame, const PtpLocation &where, uint64_
   } else if (action == TcAction::UDP_TRAILER) {
     // the first octet is the high one when the trailer sits on a word boundary of the datagram
     size_t trailer = where.message + static_cast<size_t>(where.message_length);
-    if (trailer + TRAILER_BYTES > frame.size()) return action;
+    if (where.message_length < MIN_TRAILER_MESSAGE || trailer + TRAILER_BYTES > frame.size()) return action;
     bool even = (where.message_length & 1) == 0;
     size_t high = even ? trailer : trailer + 1;
     size_t low = even ? trailer + 1 : trailer;

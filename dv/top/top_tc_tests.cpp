@@ -61,7 +61,7 @@ const Delivery *delivery_of(Bench &bench, uint64_t id) {
 }
 
 int64_t random_correction(Bench &bench) {
-  std::uniform_int_distribution<int> kind(0, 5);
+  std::uniform_int_distribution<int> kind(0, 6);
   std::uniform_int_distribution<uint64_t> any;
   switch (kind(bench.random)) {
     case 0: return 0;
@@ -70,6 +70,8 @@ int64_t random_correction(Bench &bench) {
     case 2: return static_cast<int64_t>(0x0000FFFFFFFF0000ull | (any(bench.random) & 0xFFFF));
     case 3: return -static_cast<int64_t>(any(bench.random) & 0xFFFFFFFFull);
     case 4: return static_cast<int64_t>(0xFFFFFFFFFFFF0000ull | (any(bench.random) & 0xFFFF));
+    // every word near all ones, so the sums of the trailer adjustment fold twice
+    case 5: return static_cast<int64_t>(0xFFFEFFFFFFFEFFFFull | (any(bench.random) & 0x0001000000010000ull));
     default: return static_cast<int64_t>(any(bench.random));
   }
 }
@@ -553,9 +555,10 @@ void test_tc_udp(Bench &bench) {
         spec.tags = tag_layout(layout(bench.random), pcp(bench.random));
         spec.trailer = udp.trailer;
         spec.zero_checksum = udp.zero_checksum;
-        // trailers of zero and all ones, and TLVs that make the message length odd
+        // trailers at the edges of the ones' complement range, and TLVs that make the message length odd
         uint32_t value = trailer_value(bench.random);
-        spec.trailer_value = static_cast<uint16_t>(round == 0 ? 0 : round == 1 ? 0xFFFF : value);
+        const uint32_t edge_values[] = {0x0000, 0xFFFF, 0xFFFE, 0x0001};
+        spec.trailer_value = static_cast<uint16_t>(round < 4 ? edge_values[round] : value);
         if (round >= rounds - 2) spec.tlv_bytes = 11 + 2 * (round - rounds + 2);
         // IPv4 options or an IPv6 hop-by-hop header on every Delay_Req and on the Syncs of every third round
         if (type == ptp::DELAY_REQ || (round % 3 == 2 && type == ptp::SYNC)) spec.ip_extension = 1 + round % 10;
