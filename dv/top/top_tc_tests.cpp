@@ -15,7 +15,6 @@ namespace nt {
 
 namespace {
 
-constexpr uint64_t BROADCAST = 0xFFFFFFFFFFFFull;
 constexpr int FCS_BYTES = 4;
 constexpr uint64_t DRAIN_LIMIT = 60000;
 constexpr int TAGGED_VID = 20;
@@ -44,7 +43,6 @@ void start(Bench &bench) {
     bench.add_static(station_mac(port), 1, static_cast<uint16_t>(1u << port));
     bench.add_static(station_mac(port), TAGGED_VID, static_cast<uint16_t>(1u << port));
   }
-  bench.add_static(station_mac(HOST_PORT), 1, 1u << HOST_PORT);
   bench.write_vlan(TAGGED_VID, static_cast<uint16_t>((1u << NUM_PORTS) - 1), 0);
 }
 
