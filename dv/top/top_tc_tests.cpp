@@ -9,6 +9,7 @@
 #include "bench.h"
 #include "frame_builder.h"
 #include "ptp_frames.h"
+#include "stream_frames.h"
 #include "top_tests.h"
 
 namespace nt {
@@ -88,6 +89,7 @@ bool datagram_checksum_good(const std::vector<uint8_t> &frame, std::string &why)
   size_t offset = 12;
   auto type_at = [&frame](size_t at) { return at + 2 <= frame.size() ? (frame[at] << 8 | frame[at + 1]) : 0; };
   while (type_at(offset) == 0x8100 || type_at(offset) == 0x88A8) offset += 4;
+  if (type_at(offset) == 0xF1C1) offset += 6;
   int ethertype = type_at(offset);
   size_t ip = offset + 2;
   uint64_t sum = 0;
@@ -326,7 +328,11 @@ void test_tc(Bench &bench) {
             spec.zero_checksum = transport == PtpTransport::IPV4 && coin(bench.random);
           }
           if (round % 3 == 0) background(bench, to, 2);
-          bench.send(from, line_frame(ptp_frame(spec)));
+          // an R-TAG behind the tags of every third frame, except behind an S-tag and a C-tag, which the
+          // transmit side does not look through when a tag is pushed ahead of them
+          std::vector<uint8_t> frame = ptp_frame(spec);
+          if (round % 3 == 1 && layout != 2) frame = with_rtag(frame, static_cast<uint16_t>(round));
+          bench.send(from, line_frame(frame));
           round++;
 
           // time sets, adjustments and a new rate while frames wait
