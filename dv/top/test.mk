@@ -110,6 +110,7 @@ $(eval $(call top_test,tc,default,tc,71,900))
 $(eval $(call top_test,tc_s4,default,tc_s4,72,900))
 $(eval $(call top_test,tc_udp,default,tc_udp,73,900))
 $(eval $(call top_test,tc_preempt,default,tc_preempt,74,900))
+$(eval $(call top_test,tc_rtag,default,tc_rtag,77,900))
 $(eval $(call top_test,tc_verilator,check,tc_udp,75,900))
 $(eval $(call top_test,min_tc,min,tc_udp,76,900))
 

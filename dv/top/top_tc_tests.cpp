@@ -387,6 +387,32 @@ void test_tc(Bench &bench) {
   tshark_corrections(bench, stats);
 }
 
+// an S-tag, a C-tag and an R-TAG ahead of the message, with one more C-tag pushed on one port and none on another
+
+void test_tc_rtag(Bench &bench) {
+  start(bench);
+  TcStats stats;
+  watch_corrections(bench, stats);
+  const int pushed = 2;
+  const int plain = 3;
+  uint16_t all = static_cast<uint16_t>((1u << NUM_PORTS) - 1);
+  bench.write_vlan(1, all, static_cast<uint16_t>(all & ~(1u << pushed)));
+  for (int to : {pushed, plain}) {
+    for (PtpTransport transport : {PtpTransport::ETHERNET, PtpTransport::IPV4, PtpTransport::IPV6}) {
+      PtpFrameSpec spec = ptp_spec(bench, 0, to, ptp::SYNC, transport);
+      spec.tags = tag_layout(2, 3);
+      spec.trailer = transport == PtpTransport::ETHERNET ? 0 : 2;
+      bench.send(0, line_frame(with_rtag(ptp_frame(spec), spec.sequence)));
+      bench.run(100);
+    }
+  }
+  finish_checks(bench);
+  printf("top_tc_rtag:\n");
+  print_stats(stats);
+  require(bench, stats, TcAction::ETHERNET, 2, "Ethernet Syncs behind an R-TAG");
+  require(bench, stats, TcAction::UDP_TRAILER, 4, "UDP Syncs behind an R-TAG");
+}
+
 // design review S4: a one-step Sync received at 1,000,000 ns that stays 2,000 ns of elapsed count, with the time
 // adjusted by -500 ns while it waits, gets 2,000 ns plus the port offsets and not 1,500 ns
 
@@ -674,6 +700,7 @@ const std::vector<TopTest> &top_tc_tests() {
       {"tc_s4", test_tc_s4, 300000},
       {"tc_udp", test_tc_udp, 300000},
       {"tc_preempt", test_tc_preempt, 300000},
+      {"tc_rtag", test_tc_rtag, 100000},
   };
   return tests;
 }
