@@ -321,7 +321,7 @@ Three checks are made on every frame the transparent clock tests see on the line
      - What it checks
      - Cases
    * - ``top_tc``
-     - Every message type, one- and two-step, over Ethernet, IPv4 and IPv6, untagged, C-tagged, S- and C-tagged and with two C-tags, with the trailing octets or without and with zero or computed IPv4 checksums, unicast and flooded. VID 1 leaves ports 0 and 2 tagged and VID 20 leaves ports 1 and 3 untagged, so tags are pushed, popped and rewritten on the way. Long frames of random classes from other ports queue ahead of a third of the PTP frames. ``TIME_INC_FRAC`` is trimmed before the traffic and changed twice during it (once to 3 ns a cycle), the time is set and adjusted by -700 us and +0.4 s while frames wait, and every port has random receive and transmit offsets from -3,000 to 3,000 ns, so some residences come out negative and wrap as the reference states. Event messages on UDP port 320 and one-step Syncs from the host, directed (left alone) and forwarded by the tables (corrected from the host stamp), complete it.
+     - Every message type, one- and two-step, over Ethernet, IPv4 and IPv6, untagged, C-tagged, S- and C-tagged and with two C-tags, with the trailing octets or without and with zero or computed IPv4 checksums, an R-TAG behind the tags of every third frame (not behind an S-tag and a C-tag), unicast and flooded. VID 1 leaves ports 0 and 2 tagged and VID 20 leaves ports 1 and 3 untagged, so tags are pushed, popped and rewritten on the way. Long frames of random classes from other ports queue ahead of a third of the PTP frames. ``TIME_INC_FRAC`` is trimmed before the traffic and changed twice during it (once to 3 ns a cycle), the time is set and adjusted by -700 us and +0.4 s while frames wait, and every port has random receive and transmit offsets from -3,000 to 3,000 ns, so some residences come out negative and wrap as the reference states. Event messages on UDP port 320 and one-step Syncs from the host, directed (left alone) and forwarded by the tables (corrected from the host stamp), complete it.
      - message types, encapsulations, tag layouts, edits, residence under load, rate trim, time changes, offsets
    * - ``top_tc_s4``
      - The review case exactly. The increment is set to 2.5 ns so that 2,000 ns is 800 cycles, the time is set so that the Sync's start character is received at 1,000,000 ns, four long frames from other ports queue ahead of it on its egress port, and the shortest of them is resized until the Sync starts exactly 800 cycles after it was received. An adjustment of -500 ns is made while it waits. The correction must grow by exactly 2,000 ns plus ``TX_TS_OFFSET`` less ``RX_TS_OFFSET``, while the time of day moved 1,500 ns, with offsets of zero, (37, -120) and (-250, 400).
@@ -332,6 +332,9 @@ Three checks are made on every frame the transparent clock tests see on the line
    * - ``top_tc_preempt``
      - MAC merge on the egress port with classes 0 to 3 preemptable. A 514-byte one-step Sync over IPv6 with the trailing octets, in class 1, is followed by a 64-byte express frame from another port whose arrival moves one cycle later each time over 48 frames, so the cut falls before, across and after the correction field. Three more Syncs arrive already cut into two fragments on their own ingress port (at 64, 72 and 128 bytes) and are cut again on the way out. The partner's receiver reassembles each one, and its correction and checksum are compared after reassembly. At least 24 of the first 48 must be cut.
      - correction in a preempted frame
+   * - ``top_tc_rtag``
+     - One-step Syncs over Ethernet, IPv4 and IPv6 behind an S-tag, a C-tag and an R-TAG, sent to a port that pushes one more C-tag ahead of them and to one that does not.
+     - corrected field after a tag pushed ahead of an R-TAG
    * - ``top_tc_verilator``
      - ``top_tc_udp`` on the default build compiled by Verilator.
      - Verilator cross-check
