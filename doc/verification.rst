@@ -330,7 +330,7 @@ Three checks are made on every frame the transparent clock tests see on the line
      - The four cases of review case R11 and IPv6 with the trailing octets, for Sync, Delay_Req, Pdelay_Req and Pdelay_Resp, eight rounds of each with random tags, correction values and trailers (``0x0000``, ``0xFFFF``, ``0xFFFE`` and ``0x0001`` in the first four rounds, odd message lengths in the last two), IPv4 options or an IPv6 hop-by-hop header on every Delay_Req and on the Syncs of every third round, random port offsets and a trimmed rate: 96 frames with the octets, 64 IPv4 frames without them (half with a zero checksum) and 32 IPv6 frames without them, which must count in ``TC_NO_UPDATE``.
      - R11
    * - ``top_tc_preempt``
-     - MAC merge on the egress port with classes 0 to 3 preemptable. A 514-byte one-step Sync over IPv6 with the trailing octets, in class 1, is followed by a 64-byte express frame from another port whose arrival moves one cycle later each time over 48 frames, so the cut falls before, across and after the correction field. Three more Syncs arrive already cut into two fragments on their own ingress port (at 64, 72 and 128 bytes) and are cut again on the way out. The partner's receiver reassembles each one, and its correction and checksum are compared after reassembly. At least 24 of the first 48 must be cut.
+     - MAC merge on the egress port with classes 0 to 3 preemptable. A one-step Sync of 512 bytes over IPv6 with the trailing octets, in class 1, is followed by a 64-byte express frame from another port whose arrival moves two cycles later each time over 48 frames, so the cut falls before, across and after the correction field. Three more Syncs arrive already cut into two fragments on their own ingress port (at 64, 72 and 128 bytes) and are cut again on the way out. The partner's receiver reassembles each one, and its correction and checksum are compared after reassembly. At least 24 of the first 48 must be cut, one of them ahead of the correction field and one inside it.
      - correction in a preempted frame
    * - ``top_tc_rtag``
      - One-step Syncs over Ethernet, IPv4 and IPv6 behind an S-tag, a C-tag and an R-TAG, sent to a port that pushes one more C-tag ahead of them and to one that does not.
