@@ -387,7 +387,26 @@ void test_tc(Bench &bench) {
   tshark_corrections(bench, stats);
 }
 
-// an S-tag, a C-tag and an R-TAG ahead of the message, with one more C-tag pushed on one port and none on another
+// an S-tag, a C-tag and an R-TAG ahead of the message, with one more C-tag pushed on one port, none on another,
+// and on a third one more C-tag pushed and the R-TAG stripped
+
+// a null stream of its own, through an open gate 0, whose R-TAG is stripped on `strip_ports`
+void strip_stream(Bench &bench, uint64_t destination, uint32_t handle, uint16_t strip_ports) {
+  constexpr uint32_t OPEN_ADMIN = 0x2;
+  std::array<uint32_t, 8> gate{};
+  gate[0] = OPEN_ADMIN;
+  bench.table(TABLE_GATE, OP_WRITE, 0, gate);
+  bench.write(reg::ID_KEY_CTRL, KEY_NULL);
+  bench.write(reg::ID_KEY_PORTS, 0);
+  bench.write(reg::ID_KEY_HANDLE, handle);
+  std::array<uint32_t, 8> key{};
+  key[0] = static_cast<uint32_t>(destination);
+  key[1] = static_cast<uint32_t>(destination >> 32 & 0xFFFF) | 1u << 16;
+  bench.table(TABLE_STREAM, OP_ADD, 0, key);
+  std::array<uint32_t, 8> record{};
+  record[4] = static_cast<uint32_t>(strip_ports) << 16;
+  bench.table(TABLE_STREAM, OP_WRITE, HANDLE_RECORD_BASE + handle, record);
+}
 
 void test_tc_rtag(Bench &bench) {
   start(bench);
@@ -395,9 +414,12 @@ void test_tc_rtag(Bench &bench) {
   watch_corrections(bench, stats);
   const int pushed = 2;
   const int plain = 3;
+  const int stripped = 5;
   uint16_t all = static_cast<uint16_t>((1u << NUM_PORTS) - 1);
-  bench.write_vlan(1, all, static_cast<uint16_t>(all & ~(1u << pushed)));
-  for (int to : {pushed, plain}) {
+  bench.write_vlan(1, all, static_cast<uint16_t>(all & ~(1u << pushed | 1u << stripped)));
+  bench.write(reg::ID_PORT_CFG, KEY_NULL);
+  strip_stream(bench, station_mac(stripped), 7, static_cast<uint16_t>(1u << stripped));
+  for (int to : {pushed, plain, stripped}) {
     for (PtpTransport transport : {PtpTransport::ETHERNET, PtpTransport::IPV4, PtpTransport::IPV6}) {
       PtpFrameSpec spec = ptp_spec(bench, 0, to, ptp::SYNC, transport);
       spec.tags = tag_layout(2, 3);
@@ -409,8 +431,8 @@ void test_tc_rtag(Bench &bench) {
   finish_checks(bench);
   printf("top_tc_rtag:\n");
   print_stats(stats);
-  require(bench, stats, TcAction::ETHERNET, 2, "Ethernet Syncs behind an R-TAG");
-  require(bench, stats, TcAction::UDP_TRAILER, 4, "UDP Syncs behind an R-TAG");
+  require(bench, stats, TcAction::ETHERNET, 3, "Ethernet Syncs behind an R-TAG");
+  require(bench, stats, TcAction::UDP_TRAILER, 6, "UDP Syncs behind an R-TAG");
 }
 
 // design review S4: a one-step Sync received at 1,000,000 ns that stays 2,000 ns of elapsed count, with the time
