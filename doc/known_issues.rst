@@ -151,4 +151,4 @@ Weaknesses
    * - Transparent clock tests take the egress start from the line
      - The scoreboard applies the correction for the start character it saw, so the tests check the residence given the start, and the start itself only by the scheduling rules every test applies. The common strict priority check is off in the transparent clock tests, because short PTP frames of random classes behind a busy line can be picked two at a time before a higher class arrives.
    * - Correction behind a pushed tag and an unstripped R-TAG (``top_tc_rtag`` fails)
-     - A one-step Sync received with an S-tag, a C-tag and an R-TAG, sent on a port that pushes one more C-tag and whose stream strips the R-TAG, leaves with the R-TAG (see "R-TAG position on transmit"), and the transmitted frame has its correction field at octets 40 to 47 over Ethernet. The bridge writes the corrected value six octets earlier, over the end of the R-TAG and the ethertype, so the frame no longer carries a valid message. The same frames on a port that only pushes the tag, or only forwards them, are corrected right.
+     - A one-step Sync received with an S-tag, a C-tag and an R-TAG, sent on a port that pushes one more C-tag and whose stream strips the R-TAG, leaves with the R-TAG (see "R-TAG position on transmit"), and the transmitted frame has its correction field at octets 40 to 47 over Ethernet. The bridge writes the corrected value six octets earlier, over the message length, domain and flags of the PTP header, so the frame no longer carries a valid message. The same frames on a port that only pushes the tag, or only forwards them, are corrected right.
