@@ -491,7 +491,7 @@ bool Bench::match(int port, const std::vector<uint8_t> &data, uint64_t start_cyc
                   std::string &why) {
   for (int traffic_class = NUM_CLASSES - 1; traffic_class >= 0; traffic_class--) {
     auto &queue = model.expected[port][traffic_class];
-    if (!queue.empty() && model.egress_data(queue.front(), start_cycle) == data) {
+    if (!queue.empty() && model.egress_matches(queue.front(), start_cycle, data)) {
       matched = queue.front();
       matched.data = data;
       queue.pop_front();
@@ -501,7 +501,7 @@ bool Bench::match(int port, const std::vector<uint8_t> &data, uint64_t start_cyc
   for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++) {
     const auto &queue = model.expected[port][traffic_class];
     for (size_t i = 1; i < queue.size(); i++) {
-      if (model.egress_data(queue[i], start_cycle) == data) {
+      if (model.egress_matches(queue[i], start_cycle, data)) {
         why = "out of order in class " + std::to_string(traffic_class) + " (expected frame " +
               std::to_string(queue.front().id) + " first, got frame " + std::to_string(queue[i].id) + ")";
         return false;

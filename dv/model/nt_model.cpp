@@ -507,6 +507,11 @@ uint64_t Model::residence(const TxFrame &frame, uint64_t start_cycle) const {
   return tc_residence(frame.ingress_stamp, elapsed_stamp(elapsed.at(start_cycle), 0), ports_[frame.port].tx_ts_offset);
 }
 
+bool Model::egress_matches(const TxFrame &frame, uint64_t start_cycle, const std::vector<uint8_t> &data) const {
+  if (frame.tc_action == TcAction::NONE || frame.tc_action == TcAction::UDP_NO_UPDATE) return frame.data == data;
+  return frame.data.size() == data.size() && egress_data(frame, start_cycle) == data;
+}
+
 std::vector<uint8_t> Model::egress_data(const TxFrame &frame, uint64_t start_cycle) const {
   if (frame.tc_action == TcAction::NONE || frame.tc_action == TcAction::UDP_NO_UPDATE) return frame.data;
   std::vector<uint8_t> data = frame.data;

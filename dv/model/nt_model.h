@@ -264,6 +264,7 @@ class Model {
 
   // the frame as it leaves a port whose start character is in `start_cycle`
   std::vector<uint8_t> egress_data(const TxFrame &frame, uint64_t start_cycle) const;
+  bool egress_matches(const TxFrame &frame, uint64_t start_cycle, const std::vector<uint8_t> &data) const;
   uint64_t residence(const TxFrame &frame, uint64_t start_cycle) const;
   ElapsedCount elapsed;
 
