@@ -152,5 +152,3 @@ Weaknesses
      - The scoreboard applies the correction for the start character it saw, so the tests check the residence given the start, and the start itself only by the scheduling rules every test applies.
    * - Two lower-class frames ahead of a higher class
      - The egress scheduling section says that a frame of a higher class enqueued after the port's pick waits for one frame. In ``top_tc`` (seed 71, every class express) port 1 had a 60-byte class 7 frame on the line when a 92-byte class 1 frame and a 68-byte class 0 frame, both already read whole, started after a class 6 frame's enqueue and ahead of it. The common strict priority check reports this, so it is off in the transparent clock tests, whose short PTP frames of random classes make the case often.
-   * - Correction behind a pushed tag and an unstripped R-TAG (``top_tc_rtag`` fails)
-     - A one-step Sync received with an S-tag, a C-tag and an R-TAG, sent on a port that pushes one more C-tag and whose stream strips the R-TAG, leaves with the R-TAG (see "R-TAG position on transmit"), and the transmitted frame has its correction field at octets 40 to 47 over Ethernet. The bridge writes the corrected value six octets earlier, over the message length, domain and flags of the PTP header, so the frame no longer carries a valid message. The same frames on a port that only pushes the tag, or only forwards them, are corrected right.

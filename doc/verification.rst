@@ -333,7 +333,7 @@ Three checks are made on every frame the transparent clock tests see on the line
      - MAC merge on the egress port with classes 0 to 3 preemptable. A one-step Sync of 512 bytes over IPv6 with the trailing octets, in class 1, is followed by a 64-byte express frame from another port whose arrival moves two cycles later each time over 48 frames, so the cut falls before, across and after the correction field. Three more Syncs arrive already cut into two fragments on their own ingress port (at 64, 72 and 128 bytes) and are cut again on the way out. The partner's receiver reassembles each one, and its correction and checksum are compared after reassembly. At least 24 of the first 48 must be cut, one of them ahead of the correction field and one inside it.
      - correction in a preempted frame
    * - ``top_tc_rtag``
-     - One-step Syncs over Ethernet, IPv4 and IPv6 behind an S-tag, a C-tag and an R-TAG, sent to a port that pushes one more C-tag ahead of them, to one that does not, and to one that pushes the C-tag and whose null stream strips the R-TAG. The third port's frames fail (see the known issues).
+     - One-step Syncs over Ethernet, IPv4 and IPv6 behind an S-tag, a C-tag and an R-TAG, sent to a port that pushes one more C-tag ahead of them, to one that does not, and to one that pushes the C-tag and whose null stream strips the R-TAG.
      - corrected field after a tag pushed ahead of an R-TAG, with and without an R-TAG strip
    * - ``top_tc_verilator``
      - ``top_tc_udp`` on the default build compiled by Verilator.
