@@ -366,7 +366,7 @@ The transparent clock tests have limits of their own:
 
 * The egress start of a corrected frame is taken from the line, so the tests check the correction for the start that was seen, not the cycle of the start itself. The start is checked against the scheduling rules as for every other frame.
 * The common strict priority check is off in these tests. Short PTP frames of random classes wait behind a busy line, and a port then reads two of them whole, and so picks both, before a frame of a higher class arrives; the check allows one (see the known issues).
-* Residences longer than the 2^32 ns wrap of the elapsed count, and frames that end before their trailing octets, are not sent.
+* No test makes a residence longer than the 2^32 ns wrap of the elapsed count, sends a message shorter than 44 octets with trailing octets (``tshark`` reports such a Sync as malformed), or sends a frame that ends before its trailing octets. The model follows the reference in all three.
 
 Cases for units not yet built
 =============================
