@@ -217,7 +217,7 @@ Every frame leaving a port is matched against the model as before; a preemptable
 Frame sources
 =============
 
-``dv/tests/cases/top/gen_frames.py`` writes ``ptp.pcap`` (PTP Sync, Delay_Req, Follow_Up and Pdelay_Req over Ethernet, IPv4 and IPv6, one tagged), ``link_local.pcap`` (STP and LLDP) and ``vlan.pcap`` (S-tagged, priority-tagged and eCPRI frames) with scapy. The pcap files are committed beside it and are rewritten by running it in a Python environment with scapy 2.8. The other frames come from the C++ generator in ``frame_builder.cpp``: IPv4 UDP frames of an exact length that carry a frame number in their payload, and raw frames of any length for runts.
+``dv/tests/cases/top/gen_frames.py`` writes ``ptp.pcap`` (PTP Sync, Delay_Req, Follow_Up and Pdelay_Req over Ethernet, IPv4 and IPv6, one tagged), ``link_local.pcap`` (STP and LLDP) and ``vlan.pcap`` (S-tagged, priority-tagged and eCPRI frames) with scapy. The pcap files are committed beside it and are rewritten by running it in a Python environment with scapy 2.8. The other frames come from the C++ generator in ``frame_builder.cpp``: IPv4 UDP frames of an exact length that carry a frame number in their payload, and raw frames of any length for runts. PTP frames for the transparent clock come from ``ptp_frames.cpp`` (see One-step transparent clock).
 
 Per-stream features
 ===================
@@ -443,6 +443,14 @@ Formal proofs
 =============
 
 ``make formal`` runs one SymbiYosys job a property group, on the module that holds the property, with the environment stated as assumptions in a wrapper under ``dv/formal``. Every property is an immediate assertion over the design's signals and the wrapper's registers, and every job proves it for all reachable states. A job passes only on a proof, and a counterexample, an error, an undecided result or its time limit (``FORMAL_TIME_LIMIT``, 900 s) fails it. The times below are the wall-clock range of two runs on a shared machine. The whole target took 7 minutes with one job at a time.
+One-step transparent clock
+==========================
+
+The model keeps the elapsed count of the time section of the interface reference beside the time of day: it follows every change of the increment four cycles after the time does and ignores sets and adjustments. Each frame that leaves a network port carries, in the model's queue, its ingress elapsed stamp (32 bits of nanoseconds and 16 of fraction, with ``RX_TS_OFFSET`` of its ingress port) and the place of its PTP message after the editor's tag and R-TAG changes. The correction cannot be known before the frame starts, so the scoreboard finishes it when a frame arrives at the port's monitor: it takes the cycle of the start character that the monitor saw (of the start fragment for a preempted frame), adds ``TX_TS_OFFSET`` and applies the correction, trailer and checksum rules of the transparent clock reference to the expected bytes before comparing them. Every test that sends one-step event messages to a network port therefore checks their correction fields and checksums byte for byte. ``top_host`` is the only earlier test that forwards one (a Delay_Req over IPv4 without the trailing octets, flooded to every port from port 2).
+
+The PTP frames come from the C++ builder in ``ptp_frames.cpp``: every message type with or without the two-step flag, over Ethernet, IPv4 and IPv6, with up to two tags, IPv4 options or an IPv6 hop-by-hop header, an organization extension TLV of any length (odd lengths give an odd ``messageLength``), the two trailing octets with a chosen value, and a zero or computed UDP checksum. Correction values are drawn from zero, small values, values whose low words carry into the upper ones, negative values, values with every word near ``0xFFFF`` and any 64-bit value.
+
+Three checks are made on every frame the transparent clock tests see on the line, apart from the model. Every UDP datagram is summed with its pseudo header in the test itself, and the sum must be ``0xFFFF`` (a zero checksum passes over IPv4 and fails over IPv6). ``tshark -o udp.check_checksum:TRUE`` must report no bad or illegal checksum, and its fields ``ptp.v2.correction.ns`` and ``ptp.v2.correction.subns`` must equal the model's correction of the same frame in capture order. Each test also fails when fewer frames than it planned reach a case.
 
 .. list-table::
    :header-rows: 1
@@ -469,6 +477,30 @@ Formal proofs
 The arbiter's 8-bit cycle counter is cut to a free value in every cycle of the ``ingress_arb`` jobs. That covers every count it can reach, and the pick depends on nothing else held in the arbiter, so the proof covers one cycle of its logic for all inputs. Without the cut, ``abc pdr`` took 191 s on the four-port build and had not finished the eight-port build after 9 minutes. A planted fault (aging at an age above ``ARB_AGE_LIMIT`` in place of at it) fails ``ingress_arb-ports4``, and a round robin that passes over the requester after each winner fails ``buf_arb-ports8``. Both faults were applied to copies.
 
 These proofs are the lemmas under two bounds of the buffer and ingress units: the wait of a cell offered to a bank, and the 18-cycle pick bound from which the two-entry request queue follows by the counting argument in the ingress unit document. Neither bound is proved as a whole. ``dv/formal/ingress_queue.sby`` holds the request queues and the arbiter together with the request spacing as an assumption, but it is not part of ``make formal``: pdr ran 15 minutes on the four-port build without an answer, and a bounded check reached 26 cycles in 10 minutes. ``nt_buf_bank_check`` asserts the bank write properties in every simulation. Of the pick properties only the one-hot pick, the valid pick and the pick in every cycle with a request are asserted in simulation (``nt_classify_arb_check``).
+   * - Test
+     - What it checks
+     - Cases
+   * - ``top_tc``
+     - Every message type, one- and two-step, over Ethernet, IPv4 and IPv6, untagged, C-tagged, S- and C-tagged and with two C-tags, with the trailing octets or without and with zero or computed IPv4 checksums, an R-TAG behind the tags of every third frame (not behind an S-tag and a C-tag), unicast and flooded. VID 1 leaves ports 0 and 2 tagged and VID 20 leaves ports 1 and 3 untagged, so tags are pushed, popped and rewritten on the way. Long frames of random classes from other ports queue ahead of a third of the PTP frames. ``TIME_INC_FRAC`` is trimmed before the traffic and changed twice during it (once to 3 ns a cycle), the time is set and adjusted by -700 us and +0.4 s while frames wait, and every port has random receive and transmit offsets from -3,000 to 3,000 ns, so some residences come out negative and wrap as the reference states. Event messages on UDP port 320 and one-step Syncs from the host, directed (left alone) and forwarded by the tables (corrected from the host stamp), complete it.
+     - message types, encapsulations, tag layouts, edits, residence under load, rate trim, time changes, offsets
+   * - ``top_tc_s4``
+     - The review case exactly. The increment is set to 2.5 ns so that 2,000 ns is 800 cycles, the time is set so that the Sync's start character is received at 1,000,000 ns, four long frames from other ports queue ahead of it on its egress port, and the shortest of them is resized until the Sync starts exactly 800 cycles after it was received. An adjustment of -500 ns is made while it waits. The correction must grow by exactly 2,000 ns plus ``TX_TS_OFFSET`` less ``RX_TS_OFFSET``, while the time of day moved 1,500 ns, with offsets of zero, (37, -120) and (-250, 400).
+     - S4
+   * - ``top_tc_udp``
+     - The four cases of review case R11 and IPv6 with the trailing octets, for Sync, Delay_Req, Pdelay_Req and Pdelay_Resp, eight rounds of each with random tags, correction values and trailers (``0x0000``, ``0xFFFF``, ``0xFFFE`` and ``0x0001`` in the first four rounds, odd message lengths in the last two), IPv4 options or an IPv6 hop-by-hop header on every Delay_Req and on the Syncs of every third round, random port offsets and a trimmed rate: 96 frames with the octets, 64 IPv4 frames without them (half with a zero checksum) and 32 IPv6 frames without them, which must count in ``TC_NO_UPDATE``.
+     - R11
+   * - ``top_tc_preempt``
+     - MAC merge on the egress port with classes 0 to 3 preemptable. A one-step Sync of 512 bytes over IPv6 with the trailing octets, in class 1, is followed by a 64-byte express frame from another port whose arrival moves two cycles later each time over 48 frames, so the cut falls before, across and after the correction field. Three more Syncs arrive already cut into two fragments on their own ingress port (at 64, 72 and 128 bytes) and are cut again on the way out. The partner's receiver reassembles each one, and its correction and checksum are compared after reassembly. At least 24 of the first 48 must be cut, one of them ahead of the correction field and one inside it.
+     - correction in a preempted frame
+   * - ``top_tc_rtag``
+     - One-step Syncs over Ethernet, IPv4 and IPv6 behind an S-tag, a C-tag and an R-TAG, sent to a port that pushes one more C-tag ahead of them, to one that does not, and to one that pushes the C-tag and whose null stream strips the R-TAG.
+     - corrected field after a tag pushed ahead of an R-TAG, with and without an R-TAG strip
+   * - ``top_tc_verilator``
+     - ``top_tc_udp`` on the default build compiled by Verilator.
+     - Verilator cross-check
+   * - ``top_min_tc``
+     - ``top_tc_udp`` on the minimum build, with four rounds in place of eight.
+     - minimum build
 
 Running
 =======
@@ -478,7 +510,7 @@ Running
 Limits
 ======
 
-The model applies the admission rule with the class, port and pool counts taken as empty, so admission is checked only at the reset thresholds and at thresholds that decide a copy alone (a class that holds no cells, a class reserve, a port limit of two cells, a headroom that leaves the pool two cells). A copy enqueued toward a port in link fault is counted in ``DROP_LINK`` at once, which holds because the tests keep that port otherwise idle. The model does not know the slots of table commands, aging steps and flush steps, so it cannot predict a learn skipped after one of them; the tests keep learning away from table commands, and a learn that meets an aging step of its set while a short period runs would be reported falsely. Every count in the tests stays under 2^32, so the shared high-word latch is checked with a latch that holds zero. Admission drops of a port with ``TX_ENABLE`` clear and a change of the time increment are not driven by any test.
+The model applies the admission rule with the class, port and pool counts taken as empty, so admission is checked only at the reset thresholds and at thresholds that decide a copy alone (a class that holds no cells, a class reserve, a port limit of two cells, a headroom that leaves the pool two cells). A copy enqueued toward a port in link fault is counted in ``DROP_LINK`` at once, which holds because the tests keep that port otherwise idle. The model does not know the slots of table commands, aging steps and flush steps, so it cannot predict a learn skipped after one of them; the tests keep learning away from table commands, and a learn that meets an aging step of its set while a short period runs would be reported falsely. Every count in the tests stays under 2^32, so the shared high-word latch is checked with a latch that holds zero. Admission drops of a port with ``TX_ENABLE`` clear are not driven by any test, and a change of the time increment only by the transparent clock tests.
 
 The MAC merge and scheduler tests have limits of their own:
 
@@ -489,6 +521,12 @@ The MAC merge and scheduler tests have limits of their own:
 * A frame dropped in reassembly takes a pipeline slot in the design but not in the model, so a pick right after one can be a cycle late in the model. No check depends on the cycle of such a pick.
 * A fragment that starts within 40 cycles after the hold takes effect is not reported, to allow for the fragment that was on the line and the latency of the hold.
 * The verify timer is run only in its 1,024-cycle test unit (``MM_CTRL.FAST_TIMER``); the millisecond timer would take about nine minutes a verify.
+
+The transparent clock tests have limits of their own:
+
+* The egress start of a corrected frame is taken from the line, so the tests check the correction for the start that was seen, not the cycle of the start itself. The start is checked against the scheduling rules as for every other frame.
+* The common strict priority check is off in these tests. Short PTP frames of random classes wait behind a busy line, and a port then reads two of them whole, and so picks both, before a frame of a higher class arrives; the check allows one (see the known issues).
+* No test makes a residence longer than the 2^32 ns wrap of the elapsed count, sends a message shorter than 44 octets with trailing octets (``tshark`` reports such a Sync as malformed), or sends a frame that ends before its trailing octets. The model follows the reference in all three.
 
 Cases for units not yet built
 =============================
@@ -501,9 +539,6 @@ These cases come from the design review and the protocol models. They have no te
    * - Case
      - Source
      - Check
-   * - PTP over UDP with and without the trailing octets, zero IPv4 checksum, IPv6 without the octets
-     - design review R11
-     - correction and checksum checked by ``tshark`` and by an independent checksum
    * - Respond after a verify timeout, and after the last attempt
      - MAC merge model
      - verification succeeds (the window is a few cycles on an idle line, so no test places a respond in it)

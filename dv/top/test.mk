@@ -112,6 +112,15 @@ $(eval $(call top_test,express_busy_banks,default,express_busy_banks,71,2400))
 $(eval $(call top_test,stats,default,stats,72,2400))
 $(eval $(call top_test,no_buffer,default,no_buffer,73,2400))
 
+# one-step transparent clock
+$(eval $(call top_test,tc,default,tc,71,900))
+$(eval $(call top_test,tc_s4,default,tc_s4,72,900))
+$(eval $(call top_test,tc_udp,default,tc_udp,73,900))
+$(eval $(call top_test,tc_preempt,default,tc_preempt,74,900))
+$(eval $(call top_test,tc_rtag,default,tc_rtag,77,900))
+$(eval $(call top_test,tc_verilator,check,tc_udp,75,900))
+$(eval $(call top_test,min_tc,min,tc_udp,76,900))
+
 # rewrite the scapy frame sets under dv/tests/cases/top
 TOP_VENV = $(TOP_BUILD)/venv
 .PHONY: top-frames
