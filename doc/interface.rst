@@ -301,7 +301,7 @@ Each port has eight class queues. The port picks its next frame from the highest
 Latency
 =======
 
-An express 64-byte frame whose last byte arrives at cycle t on an idle path starts on its egress ``gmii_txd`` no later than cycle t + 48. The budget is: terminate 1, receive 5, arbitration wait up to 7, pipeline 16, egress at most 15.
+An express 64-byte frame whose last byte arrives at cycle t on an idle path starts on its egress ``gmii_txd`` no later than cycle t + 48. The budget is: terminate 1, receive 5, arbitration wait up to 7, pipeline 16, bank read wait up to 1 and egress 12, or 13 for a frame whose R-TAG is stripped, so at most 43 cycles. The bank read wait holds whatever the other ports send, because the first reads of an express frame for a port that has been idle for 16 cycles are served ahead of every other read.
 
 Registers
 =========
