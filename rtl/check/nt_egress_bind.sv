@@ -65,18 +65,24 @@ module nt_egress_bind;
   );
 
   bind nt_egress_reader nt_egress_reader_check #(
-      .NUM_BANKS(NUM_BANKS)
+      .NUM_BANKS  (NUM_BANKS),
+      .SEQ_W      (SEQ_W),
+      .NEXT_CELL_W(FRAME_CELLS_W + 1)
   ) reader_check (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .grant      (grant),
-      .in_flight  (in_flight),
-      .rsp_hit    (rsp_hit),
-      .load       (load),
-      .read_active(read_active),
-      .reads_left (reads_left),
-      .frame_count(frame_count),
-      .frame_done (frame_done)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .grant        (grant),
+      .in_flight    (in_flight),
+      .rsp_hit      (rsp_hit),
+      .load         (load),
+      .read_active  (read_active),
+      .reads_left   (reads_left),
+      .frame_count  (frame_count),
+      .frame_done   (frame_done),
+      .read_base    (read_base),
+      .oldest       (oldest),
+      .next_cell    (next_cell),
+      .read_distance(read_distance)
   );
 
 endmodule

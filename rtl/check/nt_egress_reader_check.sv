@@ -1,21 +1,35 @@
 module nt_egress_reader_check
   import nt_pkg::*;
 #(
-    parameter int NUM_BANKS = 4
+    parameter int NUM_BANKS = 4,
+    parameter int SEQ_W = 8,
+    parameter int NEXT_CELL_W = 8
 ) (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic [NUM_BANKS-1:0] grant,
-    input logic [NUM_BANKS-1:0] in_flight,
-    input logic [NUM_BANKS-1:0] rsp_hit,
-    input logic                 load,
-    input logic                 read_active,
-    input logic                 reads_left,
-    input logic [          1:0] frame_count,
-    input logic                 frame_done
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic [  NUM_BANKS-1:0] grant,
+    input logic [  NUM_BANKS-1:0] in_flight,
+    input logic [  NUM_BANKS-1:0] rsp_hit,
+    input logic                   load,
+    input logic                   read_active,
+    input logic                   reads_left,
+    input logic [            1:0] frame_count,
+    input logic                   frame_done,
+    input logic [      SEQ_W-1:0] read_base,
+    input logic [      SEQ_W-1:0] oldest,
+    input logic [NEXT_CELL_W-1:0] next_cell    [NUM_BANKS],
+    input logic [      SEQ_W-1:0] read_distance[NUM_BANKS]
 );
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    logic [SEQ_W-1:0] distance;
+
+    assign distance = read_base + next_cell[b] - oldest;
+
+    distance_kept :
+    assert property (@(posedge clk) disable iff (!rst_n) read_active |-> read_distance[b] == distance)
+    else $error("bank %0d distance register differs from its cell", b);
+
     one_read_in_flight :
     assert property (@(posedge clk) disable iff (!rst_n) grant[b] |-> !in_flight[b])
     else $error("second read in flight on bank %0d", b);

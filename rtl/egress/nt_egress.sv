@@ -35,6 +35,11 @@ module nt_egress
   // cells held before sop: every first cell, the most the sop latency bound allows
   localparam int START_CELLS = NUM_BANKS;
 
+  // A port counts as idle this many cycles after both its MACs' frames ended. It must exceed the
+  // wait of any urgent bank read, see the unit description's bank read arbitration.
+  localparam int IDLE_CYCLES = 16;
+  localparam int IDLE_W = $clog2(IDLE_CYCLES + 1);
+
   localparam int GCL_INDEX_W = $clog2(GCL_DEPTH);
 
   // the egress block reads only the per-port transmit fields
@@ -132,6 +137,10 @@ module nt_egress
   logic    [    MAX_DEST-1:0]                              drop_link;
 
   // per-channel reader signals
+  logic    [2*NUM_PORTS-1:0]                               port_in_frame;
+  logic    [   NUM_PORTS-1:0]                              port_idle;
+  port_mask_t                                              enq_one_ago;
+  port_mask_t                                              enq_two_ago;
   logic    [NUM_CHANNELS-1:0]                              want_frame;
   logic    [NUM_CHANNELS-1:0]                              want_discard;
   logic    [NUM_CHANNELS-1:0][   NUM_BANKS-1:0]            reader_req_valid;
@@ -368,10 +377,20 @@ module nt_egress
     logic                          edit_err;
     tx_meta_t                      edit_meta;
 
+    logic                          reader_port_idle;
+
+    if (DEST == HOST_PORT) begin : g_host_idle
+      assign reader_port_idle = 1'b0;
+    end else begin : g_port_idle
+      assign reader_port_idle = port_idle[DEST];
+      assign port_in_frame[r] = in_frame;
+    end
+
     nt_egress_reader #(
         .NUM_BANKS  (NUM_BANKS),
         .START_CELLS(START_CELLS),
         .PREEMPTABLE(KIND == 1),
+        .FIRST_RANK (DEST != HOST_PORT && KIND == 0),
         .KEY_W      (KEY_W)
     ) u_reader (
         .clk            (clk),
@@ -380,6 +399,8 @@ module nt_egress
         .load_desc      (sched_desc[DEST]),
         .load_class     (sched_class[DEST]),
         .load_discard   (sched_discard[DEST]),
+        .load_fresh     (enq_two_ago[DEST]),
+        .port_idle      (reader_port_idle),
         .want_frame     (want_frame[r]),
         .want_discard   (want_discard[r]),
         .req_valid      (reader_req_valid[r]),
@@ -531,6 +552,34 @@ module nt_egress
   assign credit.port = credit_port;
   assign credit.tclass = credit_class;
   assign credit.cells = credit_cells;
+
+  // enqueues two cycles back, when a frame for an idle reader is handed over
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      enq_one_ago <= '0;
+      enq_two_ago <= '0;
+    end else begin
+      enq_one_ago <= enq.valid ? enq.dest : '0;
+      enq_two_ago <= enq_one_ago;
+    end
+  end
+
+  // idle time of every network port
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_idle
+    logic [IDLE_W-1:0] idle_count;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || port_in_frame[2*p] || port_in_frame[2*p+1]) begin
+        idle_count <= '0;
+        port_idle[p] <= 1'b0;
+      end else begin
+        if (idle_count != IDLE_W'(IDLE_CYCLES)) begin
+          idle_count <= idle_count + 1'b1;
+        end
+        port_idle[p] <= idle_count == IDLE_W'(IDLE_CYCLES);
+      end
+    end
+  end
 
   // bank read arbitration and read counts
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank

@@ -4,6 +4,7 @@ module nt_egress_reader
     parameter int NUM_BANKS = 4,
     parameter int START_CELLS = 3,
     parameter bit PREEMPTABLE = 1'b0,
+    parameter bit FIRST_RANK = 1'b0,
     parameter int KEY_W = 7,
     localparam int SLOT_W = 3,
     localparam int SLOTS = 2 ** SLOT_W,
@@ -20,6 +21,8 @@ module nt_egress_reader
     input  desc_t   load_desc,
     input  tclass_t load_class,
     input  logic    load_discard,
+    input  logic    load_fresh,
+    input  logic    port_idle,
     output logic    want_frame,
     output logic    want_discard,
 
@@ -59,6 +62,7 @@ module nt_egress_reader
 );
 
   localparam logic [KEY_W-1:0] DISCARD_KEY = '1;
+  localparam int FIRST_AGE_W = 2;
 
   typedef struct packed {
     desc_t            desc;
@@ -77,6 +81,7 @@ module nt_egress_reader
   logic         [       SLOT_W-1:0] alloc_slot;
 
   logic         [  FRAME_CELLS_W:0] next_cell       [NUM_BANKS];
+  logic         [        SEQ_W-1:0] read_distance   [NUM_BANKS];
   cell_t                            next_addr       [NUM_BANKS];
   logic         [    NUM_BANKS-1:0] in_flight;
   logic         [       SLOT_W-1:0] next_slot       [NUM_BANKS];
@@ -119,16 +124,28 @@ module nt_egress_reader
   endfunction
 
   // requests
-  logic [NUM_BANKS-1:0] rsp_taken;
-  logic [          1:0] words_in_cell;
+  logic [  NUM_BANKS-1:0] rsp_taken;
+  logic [            1:0] words_in_cell;
 
   // Only the first five ring cells from the one on the wire carry a deadline, from the cycle the
   // frame's sop is loaded; all other requests follow them in the same order of words ahead. While a
   // frame is on the wire the next frame's first cells count from its remaining cells, so a reader
   // near the end of a frame is not starved of the next one's first read.
-  logic                 sending;
+  logic                   sending;
+  logic                   read_fresh;
+  logic [FIRST_AGE_W-1:0] first_age;
+  logic                   first_rank;
+  logic [      KEY_W-1:0] first_key;
 
   assign sending = in_frame ? !held : (start_ok && out_free && read_base == frame_entry[0].base);
+
+  // The first reads of an express frame that reached an idle port straight from its enqueue go
+  // ahead of all others, the oldest first, which keeps the port's latency bound whatever the other
+  // ports send. Such frames come at most one a cycle. The idle time keeps a port that has just
+  // passed a request from passing it again this way.
+  assign first_rank = FIRST_RANK && read_fresh && port_idle && !in_frame && frame_count != 2'd0
+      && read_base == frame_entry[0].base;
+  assign first_key = KEY_W'({~first_age, 1'b0});
   assign rsp_taken = rsp_hit & in_flight;
   assign words_in_cell = in_frame ? word_index[1:0] : 2'd0;
   assign req_copies = read_copies;
@@ -138,12 +155,10 @@ module nt_egress_reader
   assign reads_left = cells_left != '0;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_request
-    logic [SEQ_W-1:0] seq;
     logic [SEQ_W-1:0] distance;
     logic [      4:0] words_ahead;
 
-    assign seq = read_base + next_cell[b];
-    assign distance = seq - oldest;
+    assign distance = read_distance[b];
     assign words_ahead = {distance[2:0], 2'b00} - {3'b000, words_in_cell};
 
     assign cells_left[b] = next_cell[b] < {1'b0, read_cells};
@@ -151,6 +166,7 @@ module nt_egress_reader
         && (read_discard || distance < SEQ_W'(SLOTS));
     assign req_cell[b] = next_addr[b];
     assign req_key[b] = read_discard ? DISCARD_KEY
+        : (first_rank && distance < SEQ_W'(NUM_BANKS)) ? first_key
         : {!(sending && distance < SEQ_W'(URGENT_CELLS)), words_ahead, PREEMPTABLE};
   end
 
@@ -181,6 +197,8 @@ module nt_egress_reader
       read_discard <= 1'b0;
       alloc_seq <= '0;
       alloc_slot <= '0;
+      read_fresh <= 1'b0;
+      first_age <= '0;
       in_flight <= '0;
       grant_d <= '0;
       credit_valid <= 1'b0;
@@ -188,8 +206,14 @@ module nt_egress_reader
       grant_d <= grant;
       credit_valid <= read_finish;
       if (load) begin
+        first_age <= '0;
+      end else if (first_age != '1) begin
+        first_age <= first_age + 1'b1;
+      end
+      if (load) begin
         read_active  <= 1'b1;
         read_discard <= load_discard;
+        read_fresh   <= load_fresh && !load_discard;
         // the next frame's cells follow this one's in the ring
         if (!load_discard) begin
           alloc_seq  <= alloc_seq + SEQ_W'(load_desc.frame.cells);
@@ -306,6 +330,31 @@ module nt_egress_reader
             slot_valid[s] <= 1'b1;
           end
         end
+      end
+    end
+  end
+
+  // distance of each bank's next cell from the oldest ring cell
+  // It is formed from the next cycle's values, so the urgency key starts at a register rather than
+  // behind two adders. The grant only picks one of two sums, to keep it off the adders.
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_distance
+    logic [SEQ_W-1:0] load_distance;
+    logic [SEQ_W-1:0] kept_distance;
+    logic [SEQ_W-1:0] granted_distance;
+
+    assign load_distance = alloc_seq + SEQ_W'(bank_offset(
+        NB_W'(b), load_desc.frame.first_bank[NB_W-1:0]
+    )) - next_oldest;
+    assign kept_distance = read_distance[b] - released;
+    assign granted_distance = kept_distance + SEQ_W'(NUM_BANKS);
+
+    always_ff @(posedge clk) begin
+      if (load) begin
+        read_distance[b] <= load_distance;
+      end else if (grant[b]) begin
+        read_distance[b] <= granted_distance;
+      end else begin
+        read_distance[b] <= kept_distance;
       end
     end
   end

@@ -17,6 +17,11 @@ module tb_nt_egress;
   // at once or after the padding of a frame under 60 bytes
   localparam int EOP_TO_SOP_LIMIT = 2;
   localparam int MIN_FRAME_BYTES = 60;
+  // the first reads of an express frame on an idle port wait for no other read; the buffer model
+  // never holds a bank, which the latency budget allows for once
+  localparam int FIRST_WAIT_LIMIT = 0;
+  // cycles the idle port is left alone before a round, past the block's idle time
+  localparam int IDLE_WAIT = 24;
 
   // one frame and its copies
   class frame_c;
@@ -221,6 +226,7 @@ module tb_nt_egress;
   int unsigned drops_seen      [MAX_DEST];
   int unsigned next_id;
   int unsigned max_sop_latency;
+  int unsigned sop_latency     [NUM_CHANNELS];
   bit          check_latency;
   bit          check_priority;
   bit          allow_skips;
@@ -512,6 +518,7 @@ module tb_nt_egress;
       end
     end
 
+    sop_latency[r] = int'(cycle - f.enq_cycle);
     if (check_latency) begin
       int unsigned latency = int'(cycle - f.enq_cycle);
       if (latency > max_sop_latency) max_sop_latency = latency;
@@ -708,6 +715,26 @@ module tb_nt_egress;
             )-1]) begin
           waited <= waited + 1;
           if (waited + 1 > worst_urgent_wait) worst_urgent_wait = waited + 1;
+        end
+      end
+    end
+  end
+
+  // worst wait of an express frame's first read on an idle port, which ranks first
+  int unsigned worst_first_wait;
+
+  for (genvar r = 0; r < NUM_CHANNELS; r++) begin : g_first_wait
+    for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+      int unsigned waited;
+
+      always @(posedge clk) begin
+        if (!rst_n || !dut.g_channel[r].u_reader.req_valid[b]
+            || dut.g_channel[r].u_reader.grant[b]) begin
+          waited <= 0;
+        end else if (dut.g_channel[r].u_reader.first_rank
+            && dut.g_channel[r].u_reader.read_distance[b] < NUM_BANKS) begin
+          waited <= waited + 1;
+          if (waited + 1 > worst_first_wait) worst_first_wait = waited + 1;
         end
       end
     end
@@ -936,6 +963,58 @@ module tb_nt_egress;
     end
     $display("worst: %0d rounds, %0d underruns, worst wait of a sending reader %0d cycles", rounds,
              underruns, worst_urgent_wait);
+  endtask
+
+  // Every port but the last, and the host from the second pass on, sends 2,044-byte frames with
+  // one first bank. Their MACs start one cycle apart in the first two passes, so their reads meet
+  // one bank in consecutive cycles, and all in one cycle in the third. A 60-byte express frame for
+  // the idle last port is enqueued at every offset from the first start over three rounds of the
+  // banks, with every first bank, and its sop must meet the idle port's bound.
+  task automatic scenario_busy_banks();
+    int idle_port = NUM_PORTS - 1;
+    int rounds = 0;
+    int unsigned worst_latency = 0;
+    configure(1'b0);
+    for (int pass = 0; pass < 3; pass++) begin
+      for (int offset = 0; offset < 12 * NUM_BANKS; offset++) begin
+        for (int fb = 0; fb < NUM_BANKS; fb++) begin
+          frame_c f;
+          for (int q = 0; q < MAX_DEST; q++) cfg.port[q].tx_enable = 1'b0;
+          cfg.port[idle_port].tx_enable = 1'b1;
+          for (int q = 0; q < idle_port; q++) new_and_enqueue(2044, 0, port_mask_t'(1) << q, 7);
+          if (pass != 0) new_and_enqueue(2044, 0, port_mask_t'(1) << HOST_PORT, 7);
+          wait_cycles(IDLE_WAIT);
+          fork
+            begin
+              for (int q = 0; q < idle_port; q++) begin
+                cfg.port[q].tx_enable = 1'b1;
+                if (pass != 2) wait_cycles(1);
+              end
+              if (pass != 0) cfg.port[HOST_PORT].tx_enable = 1'b1;
+            end
+            begin
+              wait_cycles(offset);
+              new_and_enqueue(60, fb, port_mask_t'(1) << idle_port, 7);
+            end
+          join
+          while (mac_in_frame[2*idle_port] == 1'b0) @(negedge clk);
+          if (sop_latency[2*idle_port] > worst_latency) worst_latency = sop_latency[2*idle_port];
+          if (sop_latency[2*idle_port] > SOP_LATENCY_LIMIT) begin
+            fail($sformatf("busy banks: offset %0d first bank %0d, sop %0d cycles after enqueue",
+                           offset, fb, sop_latency[2*idle_port]));
+          end
+          drain("busy banks", 1'b0);
+          rounds++;
+        end
+      end
+    end
+    $display(
+        "busy banks: %0d rounds, worst enqueue to sop %0d cycles (limit %0d), worst first read wait %0d cycles, worst wait of a sending reader %0d cycles, %0d underruns",
+        rounds, worst_latency, SOP_LATENCY_LIMIT, worst_first_wait, worst_urgent_wait, underruns);
+    if (worst_first_wait > FIRST_WAIT_LIMIT) begin
+      fail($sformatf("busy banks: a first read waited %0d cycles (limit %0d)", worst_first_wait,
+                     FIRST_WAIT_LIMIT));
+    end
   endtask
 
   // full load on every reader at once: each port's express and preemptable MAC and the host
@@ -1181,6 +1260,7 @@ module tb_nt_egress;
       scenario_fill(HOST_PORT);
     end
     if (scenario == "all" || scenario == "worst") scenario_worst();
+    if (scenario == "all" || scenario == "busy") scenario_busy_banks();
     if (scenario == "all" || scenario == "random") scenario_random();
     if (scenario == "all" || scenario == "full") scenario_full_load();
     if (scenario == "all" || scenario == "line") scenario_line_rate();
