@@ -292,7 +292,7 @@ The class and port counts hold the cells of every copy queued there and fall whe
 Egress scheduling
 =================
 
-Each port has eight class queues. The port picks its next frame from the highest class with a frame waiting when the frame ahead of it has been read whole from the buffer, so a frame of a higher class enqueued after that point waits for one frame. A frame enqueued on an idle port starts on ``gmii_txd`` at most 15 cycles after its enqueue. A port with ``TX_ENABLE`` clear holds its queues even during a link fault.
+Each port has eight class queues. The port picks its next frame from the highest class with a frame waiting when the frame ahead of it has been read whole from the buffer, so a frame of a higher class enqueued after that point waits for one frame. A frame enqueued on a port that holds no other frame and has sent nothing in the 16 cycles before starts on ``gmii_txd`` at most 15 cycles after its enqueue, whatever the other ports send. A port with ``TX_ENABLE`` clear holds its queues even during a link fault.
 
 .. include:: interface/sched.rst
 
@@ -301,7 +301,7 @@ Each port has eight class queues. The port picks its next frame from the highest
 Latency
 =======
 
-An express 64-byte frame whose last byte arrives at cycle t on an idle path starts on its egress ``gmii_txd`` no later than cycle t + 48. The budget is: terminate 1, receive 5, arbitration wait up to 7, pipeline 16, bank read wait up to 1 and egress 12, or 13 for a frame whose R-TAG is stripped, so at most 43 cycles. The bank read wait holds whatever the other ports send, because the first reads of an express frame for a port that has been idle for 16 cycles are served ahead of every other read.
+An express 64-byte frame whose last byte arrives at cycle t on an idle path starts on its egress ``gmii_txd`` no later than cycle t + 48. The budget is: terminate 1, receive 5, arbitration wait up to 7, pipeline 16, bank read wait up to 1 and egress 12, or 13 for a frame whose R-TAG is stripped, so at most 43 cycles. An idle path includes an egress port that holds no other frame and has sent nothing in the 16 cycles before the enqueue. The first reads of such a frame rank ahead of every other bank read except those of an earlier such frame, so the bank read wait holds whatever the other ports send.
 
 Registers
 =========

@@ -35,8 +35,8 @@ module nt_egress
   // cells held before sop: every first cell, the most the sop latency bound allows
   localparam int START_CELLS = NUM_BANKS;
 
-  // A port counts as idle this many cycles after both its MACs' frames ended. It must exceed the
-  // wait of any urgent bank read, see the unit description's bank read arbitration.
+  // A port counts as idle this many cycles after its last frame ended, more than any urgent bank
+  // read can wait (unit description, bank read arbitration).
   localparam int IDLE_CYCLES = 16;
   localparam int IDLE_W = $clog2(IDLE_CYCLES + 1);
 
@@ -137,8 +137,8 @@ module nt_egress
   logic    [    MAX_DEST-1:0]                              drop_link;
 
   // per-channel reader signals
-  logic    [2*NUM_PORTS-1:0]                               port_in_frame;
-  logic    [   NUM_PORTS-1:0]                              port_idle;
+  logic    [NUM_CHANNELS-1:0]                              channel_in_frame;
+  logic    [   NUM_PORTS:0]                                line_idle;
   port_mask_t                                              enq_one_ago;
   port_mask_t                                              enq_two_ago;
   logic    [NUM_CHANNELS-1:0]                              want_frame;
@@ -377,20 +377,14 @@ module nt_egress
     logic                          edit_err;
     tx_meta_t                      edit_meta;
 
-    logic                          reader_port_idle;
+    localparam int LINE = (r == HOST_CHANNEL) ? NUM_PORTS : r / 2;
 
-    if (DEST == HOST_PORT) begin : g_host_idle
-      assign reader_port_idle = 1'b0;
-    end else begin : g_port_idle
-      assign reader_port_idle = port_idle[DEST];
-      assign port_in_frame[r] = in_frame;
-    end
+    assign channel_in_frame[r] = in_frame;
 
     nt_egress_reader #(
         .NUM_BANKS  (NUM_BANKS),
         .START_CELLS(START_CELLS),
         .PREEMPTABLE(KIND == 1),
-        .FIRST_RANK (DEST != HOST_PORT && KIND == 0),
         .KEY_W      (KEY_W)
     ) u_reader (
         .clk            (clk),
@@ -400,7 +394,7 @@ module nt_egress
         .load_class     (sched_class[DEST]),
         .load_discard   (sched_discard[DEST]),
         .load_fresh     (enq_two_ago[DEST]),
-        .port_idle      (reader_port_idle),
+        .port_idle      (line_idle[LINE]),
         .want_frame     (want_frame[r]),
         .want_discard   (want_discard[r]),
         .req_valid      (reader_req_valid[r]),
@@ -564,19 +558,26 @@ module nt_egress
     end
   end
 
-  // idle time of every network port
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_idle
+  // idle time of every port's transmit line, the host's last
+  for (genvar p = 0; p <= NUM_PORTS; p++) begin : g_idle
+    logic              busy;
     logic [IDLE_W-1:0] idle_count;
 
+    if (p == NUM_PORTS) begin : g_host
+      assign busy = channel_in_frame[HOST_CHANNEL];
+    end else begin : g_port
+      assign busy = channel_in_frame[2*p] || channel_in_frame[2*p+1];
+    end
+
     always_ff @(posedge clk) begin
-      if (!rst_n || port_in_frame[2*p] || port_in_frame[2*p+1]) begin
+      if (!rst_n || busy) begin
         idle_count <= '0;
-        port_idle[p] <= 1'b0;
+        line_idle[p] <= 1'b0;
       end else begin
         if (idle_count != IDLE_W'(IDLE_CYCLES)) begin
           idle_count <= idle_count + 1'b1;
         end
-        port_idle[p] <= idle_count == IDLE_W'(IDLE_CYCLES);
+        line_idle[p] <= idle_count == IDLE_W'(IDLE_CYCLES);
       end
     end
   end

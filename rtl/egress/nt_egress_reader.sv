@@ -4,7 +4,6 @@ module nt_egress_reader
     parameter int NUM_BANKS = 4,
     parameter int START_CELLS = 3,
     parameter bit PREEMPTABLE = 1'b0,
-    parameter bit FIRST_RANK = 1'b0,
     parameter int KEY_W = 7,
     localparam int SLOT_W = 3,
     localparam int SLOTS = 2 ** SLOT_W,
@@ -139,11 +138,11 @@ module nt_egress_reader
 
   assign sending = in_frame ? !held : (start_ok && out_free && read_base == frame_entry[0].base);
 
-  // The first reads of an express frame that reached an idle port straight from its enqueue go
-  // ahead of all others, the oldest first, which keeps the port's latency bound whatever the other
-  // ports send. Such frames come at most one a cycle. The idle time keeps a port that has just
-  // passed a request from passing it again this way.
-  assign first_rank = FIRST_RANK && read_fresh && port_idle && !in_frame && frame_count != 2'd0
+  // The first reads of a frame that reached an idle port straight from its enqueue go ahead of all
+  // others, the oldest first, which keeps the port's latency bound whatever the other ports send.
+  // Such frames come at most one a cycle. The idle time keeps a port that has just passed a request
+  // from passing it again this way.
+  assign first_rank = read_fresh && port_idle && !in_frame && frame_count != 2'd0
       && read_base == frame_entry[0].base;
   assign first_key = KEY_W'({~first_age, 1'b0});
   assign rsp_taken = rsp_hit & in_flight;
