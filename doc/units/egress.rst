@@ -147,16 +147,36 @@ Each bank has one arbiter with one read a cycle. A reader's request for a bank c
 
    * - Request
      - Key order
+   * - the first cell in the bank of a fresh frame on an idle line, before its sop
+     - first, the longest waiting first
    * - a cell of the frame being sent at most four cells past the cell being sent, its MAC taking beats
-     - first, fewest words ahead of the cell first, express before preemptable at equal words
+     - next, fewest words ahead of the cell first, express before preemptable at equal words
    * - any other cell (deeper in the ring, the next frame, a frame not yet started, a frame its MAC holds)
      - next, in the same order, the next frame's words counted from the cell being sent
    * - a cell of a frame being discarded
      - last
 
-The words ahead of a cell are the frame's words still to be sent before the cell's first word. For readers that send one word a cycle this is the time left before the cell is needed, so the order is earliest deadline first. A request is urgent from the cycle its reader loads the sop beat, and it stops being urgent in any cycle after one in which the MAC held a loaded beat inside the frame. Every reader whose request names the winner's cell in that cycle is served by the same read. The grant is registered, the bank sees the read in the next cycle and the response two cycles later, and the editor can load the cell's first word in the cycle after that, 4 cycles after the grant.
+The key is 7 bits: a bit that is set for the third row, the words ahead and a bit that is set for a preemptable reader. A first-rank key holds the two's complement of a 2-bit age since the frame was handed over, in the place of the words ahead, so first-rank keys take the values of urgent keys with 0 to 3 words ahead. A request of the frame being sent never waits that long, as the bound below shows.
 
-The worst wait of an urgent request is bounded as follows. The two MACs of a port take turns on the line, so at most ``NUM_PORTS + 1`` readers send at once (9 or 5), and a reader whose MAC holds it is not urgent. A reader has at most one request at a bank. Once served, it can ask the same bank again only after the response has returned, 4 cycles later, and then for a cell ``NUM_BANKS`` places further on, with at least 12 words ahead in the eight-port build and 7 in the four-port build. In the eight-port build a request that has waited 4 cycles has at most 11 words ahead, so every other sending reader passes it at most once and the wait is at most 8 cycles. In the four-port build a request with 8 words ahead is granted within 4 cycles, before any reader can come back, and a request with 15 words ahead can be passed at most twice by each of the 4 other sending readers. The slack of a request is set by the words ahead when it becomes urgent:
+A line is a network port's two MACs, or the host. It is idle once neither of its readers has held a frame in its editor for 16 cycles (``IDLE_CYCLES``). A frame is fresh when its reader takes it exactly two cycles after an enqueue to its port, which is when a frame enqueued on a port with nothing queued and an idle reader is handed over. The block takes one enqueue a cycle, so the first-rank requests of different cells reach a bank at most one a cycle, and the copies of a multicast frame name the same cells, so one read serves them all.
+
+The words ahead of a cell are the frame's words still to be sent before the cell's first word. For readers that send one word a cycle this is the time left before the cell is needed, so the order is earliest deadline first. A request is urgent from the cycle its reader loads the sop beat, and it stops being urgent in any cycle after one in which the MAC held a loaded beat inside the frame. Every reader whose request names the winner's cell in that cycle is served by the same read. The grant is registered, the bank sees the read in the next cycle and the response two cycles later, and the editor can load the cell's first word in the cycle after that, 4 cycles after the grant, so a read granted with 4 or more words ahead is in time.
+
+The distance of each bank's next cell from the oldest cell of the ring is kept in a register (``read_distance``) that is loaded from the next cycle's values, with the grant only choosing between two sums. The key is therefore formed from registers by a 5-bit subtraction and the urgency terms, and the adders of the cell sequence are off the arbitration path. Its behaviour is that of the sum it replaces, and the bound checker asserts the two equal in every cycle.
+
+First-rank wait
+---------------
+
+First-rank requests reach a bank at most one a cycle and are served oldest first ahead of every other request. A held bank cycle of the buffer's return rule comes at most once in 12 cycles, and at most ``NUM_PORTS + 1`` lines can become fresh in a row before one of them must first send its frame and then stay idle for 16 cycles. A first-rank request therefore waits at most for one that arrived a cycle earlier behind a held cycle, so its wait is at most 1 cycle. With its first reads granted in the cycle after the frame is handed over, a fresh frame offers its sop 8 cycles after its enqueue, and at most 9 with the wait, 10 with an R-TAG strip.
+
+Urgent wait
+-----------
+
+The worst wait of an urgent request R is bounded by counting the reads granted ahead of it, by line. The two MACs of a port take turns on the line, so at most ``NUM_PORTS + 1`` lines (9 or 5) hold a reader that sends, and a reader whose MAC holds it is not urgent. A reader has at most one request at a bank. Once served, it can ask the same bank again only after the response has returned, 4 cycles later, and then for a cell ``NUM_BANKS`` places further on, with at least 12 words ahead in the eight-port build and 7 in the four-port build.
+
+A line passes R with a first-rank read at most once. It cannot also have passed R while sending: a reader that is granted a read with 4 or more words ahead stays in its frame at least 5 more cycles, and the line must then be idle for 16 cycles, longer than R can wait. After the first-rank read the frame's next cell in that bank becomes urgent at sop, at least 4 cycles later, with 16 words ahead in the eight-port build, when R has at most 12 left, so in that build it does not pass R. In the four-port build it becomes urgent with 8 words ahead and counts as the line's second pass, like a sending reader's return. The first rank therefore changes no figure below, because the bound counts lines, and a line that is idle sends nothing.
+
+In the eight-port build a request that has waited 4 cycles has at most 11 words ahead, so every other line passes it at most once and the wait is at most 8 cycles. In the four-port build a request with 8 words ahead is granted within 4 cycles, before any line can come back, and a request with 15 words ahead can be passed at most twice by each of the 4 other lines. The slack of a request is set by the words ahead when it becomes urgent:
 
 .. list-table::
    :header-rows: 1
@@ -192,7 +212,9 @@ The worst wait of an urgent request is bounded as follows. The two MACs of a por
      - 4 cycles
      - 4 cycles
 
-The slack counts the cycles in which a grant still lets the editor load the cell's first word on time, less one. In the four-port build a cell needs the link of the cell two places before it, so a late cell can hand its lateness to the next cell of its bank. That cell then has 4 cycles of slack plus whatever the earlier cell had left, so the lateness never grows. The four-port case has no margin: five readers whose urgent requests meet at one bank in one cycle are served in exactly the 5 cycles allowed. The testbench measures the worst wait of an urgent request (``make test-egress``, ``make test-egress_4p``).
+The slack counts the cycles in which a grant still lets the editor load the cell's first word on time, less one. In the four-port build a cell needs the link of the cell two places before it, so a late cell can hand its lateness to the next cell of its bank. That cell then has 4 cycles of slack plus whatever the earlier cell had left, so the lateness never grows. The four-port case has no margin: five lines whose urgent requests meet at one bank in one cycle are served in exactly the 5 cycles allowed. The bound checker asserts the result directly (``urgent_read_in_time``): an urgent read of the frame on the wire is never granted with fewer than 4 words ahead. The testbench also measures the worst wait of an urgent request and of a first-rank request (``make test-egress``, ``make test-egress_4p``).
+
+The count of returns assumes that a reader's next cell in a bank lies ``NUM_BANKS`` places on. At a frame boundary the next frame's first cell in that bank can lie closer, so a line that ends one frame and starts the next can pass R once more with the next frame's first cell. The margin of 3 cycles in the eight-port build covers three such lines, and the four-port cases of 8 words are too short for a line to return. This is argued, not proved.
 
 Multicast read counts
 =====================
@@ -266,7 +288,9 @@ On an idle port the sop beat is valid 8 cycles after the enqueue cycle (e), agai
    * - e + 8
      - sop beat valid
 
-The two spare cycles cover a bank wait of the first cells. Under bank load from other ports the first cells are requests of a frame not yet started and may wait longer.
+A frame enqueued on an idle line with nothing queued is fresh, so its first reads rank first and wait at most 1 cycle (section Bank read arbitration). The spare cycles cover that wait and the R-TAG strip. A frame that is not fresh, for example one that waited for its gate or one enqueued within 16 cycles of its line's last frame, ranks its first reads with the other requests of a frame not yet started and can wait longer under bank load from other ports.
+
+In the latency budget of the interface reference the egress block takes 12 cycles from the enqueue to the start character on ``gmii_txd``: the 8 cycles above and 4 in the transmit MAC. The bank read wait of up to 1 cycle and the R-TAG strip come on top.
 
 Verification
 ============

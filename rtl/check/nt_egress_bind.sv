@@ -67,7 +67,8 @@ module nt_egress_bind;
   bind nt_egress_reader nt_egress_reader_check #(
       .NUM_BANKS  (NUM_BANKS),
       .SEQ_W      (SEQ_W),
-      .NEXT_CELL_W(FRAME_CELLS_W + 1)
+      .NEXT_CELL_W(FRAME_CELLS_W + 1),
+      .KEY_W      (KEY_W)
   ) reader_check (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -82,7 +83,11 @@ module nt_egress_bind;
       .read_base    (read_base),
       .oldest       (oldest),
       .next_cell    (next_cell),
-      .read_distance(read_distance)
+      .read_distance(read_distance),
+      .req_key      (req_key),
+      .first_rank   (first_rank),
+      .in_frame     (in_frame),
+      .head_base    (frame_entry[0].base)
   );
 
 endmodule

@@ -139,8 +139,7 @@ module nt_egress
   // per-channel reader signals
   logic    [NUM_CHANNELS-1:0]                              channel_in_frame;
   logic    [   NUM_PORTS:0]                                line_idle;
-  port_mask_t                                              enq_one_ago;
-  port_mask_t                                              enq_two_ago;
+  port_mask_t                                              enq_fresh;
   logic    [NUM_CHANNELS-1:0]                              want_frame;
   logic    [NUM_CHANNELS-1:0]                              want_discard;
   logic    [NUM_CHANNELS-1:0][   NUM_BANKS-1:0]            reader_req_valid;
@@ -192,6 +191,22 @@ module nt_egress
         assign dest_want_frame   = want_frame[2*q+:2];
         assign dest_want_discard = want_discard[2*q+:2];
       end
+
+      // an enqueue to an empty queue, two cycles on, when an idle reader takes it
+      logic alone_one_ago;
+      logic alone_two_ago;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          alone_one_ago <= 1'b0;
+          alone_two_ago <= 1'b0;
+        end else begin
+          alone_one_ago <= enq.valid && enq.dest[q] && class_queued == '0;
+          alone_two_ago <= alone_one_ago;
+        end
+      end
+
+      assign enq_fresh[q] = alone_two_ago;
 
       nt_egress_queue u_queue (
           .clk          (clk),
@@ -326,6 +341,7 @@ module nt_egress
 
       assign unused_link_fault = link_fault[q];
       assign desc_avail[q] = 1'b0;
+      assign enq_fresh[q] = 1'b0;
       assign sched_load[q] = '0;
       assign sched_desc[q] = '0;
       assign sched_class[q] = '0;
@@ -393,7 +409,7 @@ module nt_egress
         .load_desc      (sched_desc[DEST]),
         .load_class     (sched_class[DEST]),
         .load_discard   (sched_discard[DEST]),
-        .load_fresh     (enq_two_ago[DEST]),
+        .load_fresh     (enq_fresh[DEST]),
         .port_idle      (line_idle[LINE]),
         .want_frame     (want_frame[r]),
         .want_discard   (want_discard[r]),
@@ -546,17 +562,6 @@ module nt_egress
   assign credit.port = credit_port;
   assign credit.tclass = credit_class;
   assign credit.cells = credit_cells;
-
-  // enqueues two cycles back, when a frame for an idle reader is handed over
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      enq_one_ago <= '0;
-      enq_two_ago <= '0;
-    end else begin
-      enq_one_ago <= enq.valid ? enq.dest : '0;
-      enq_two_ago <= enq_one_ago;
-    end
-  end
 
   // idle time of every port's transmit line, the host's last
   for (genvar p = 0; p <= NUM_PORTS; p++) begin : g_idle

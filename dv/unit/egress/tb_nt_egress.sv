@@ -732,7 +732,7 @@ module tb_nt_egress;
             || dut.g_channel[r].u_reader.grant[b]) begin
           waited <= 0;
         end else if (dut.g_channel[r].u_reader.first_rank
-            && dut.g_channel[r].u_reader.read_distance[b] < NUM_BANKS) begin
+            && int'(dut.g_channel[r].u_reader.read_distance[b]) < NUM_BANKS) begin
           waited <= waited + 1;
           if (waited + 1 > worst_first_wait) worst_first_wait = waited + 1;
         end
