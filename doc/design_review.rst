@@ -96,8 +96,8 @@ The plan was reviewed before design work by reviewers who had only the requireme
    * - E1
      - Seven egress ports send long frames and the eighth is idle. The seven readers, started one cycle apart, use one bank in seven consecutive cycles, and an express frame for the idle port has its first cell there, so with transmitting readers ranked first its first read waits seven cycles and the frame leaves at 44 + 7 = 51 cycles.
      - high
-     - Not fixed. A reader whose frame is on the wire now ranks its next frame's first cells by the words it has left, which shortens the gap between frames, but an express frame's first reads on an idle port still rank behind transmitting readers with little buffered data.
-     - no test yet; listed in the known issues
+     - A frame enqueued to an empty queue and taken by its reader two cycles later, on a line that has sent nothing for 16 cycles, ranks its first reads ahead of every other bank read, the longest waiting first. Such frames reach a bank at most one a cycle, so the first read waits at most 1 cycle (a held bank cycle). A line that passes a transmitting reader this way cannot also have passed it while sending, so the transmitting readers' worst waits are unchanged. The latency budget of the interface reference now holds a bank read wait of up to 1 cycle.
+     - ``egress`` and ``egress_4p`` (``busy banks``: every other port sending long frames started one cycle apart or together, with and without the host, the express frame at every offset over three rounds of the banks and every first bank; no first-rank wait, enqueue to sop at most 9 cycles); ``urgent_read_in_time`` asserted in every test
    * - E2
      - A bank's free list takes frees before returns, so a bank freed in every cycle holds back a dropped frame's returns without a bound.
      - medium

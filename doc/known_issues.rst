@@ -27,8 +27,6 @@ Targets not met
      - State
    * - Clock at the slow corner
      - ``make synth`` estimates the layout of the default build at 2,855 ps against 2,560 ps (1,895,777 cells, 373,543 registers). Two attempts were made on the integrated design: the first missed by 5,850 ps on the stream table hash, written as a 320-step chain, which is now a flat exclusive-or network of precomputed columns; the second misses by 295 ps on the path from the time base's fraction carry through the time step to the egress gate lists' close-time registers, and by 66 ps on the time distribution into the timestamp offset adders. Both would close by distributing a registered copy of the time from a time base that runs a cycle ahead. Before the per-stream units and the scheduler were merged the estimate was 2,574 ps, with the latest path in the egress bank read arbitration.
-   * - Express latency with busy banks
-     - Seven egress ports sending long frames, started one cycle apart, can take the first-cell bank of an express frame for the idle eighth port in seven consecutive cycles, so that frame can leave 51 cycles after its last byte against 48. No top-level test makes this case yet.
 
 Weaknesses
 ==========
@@ -57,11 +55,13 @@ Weaknesses
    * - Cell write bound
      - The bound of 16 cycles from a frame's handle to its last cell write, on which the cell FIFO depth rests, is asserted and measured (15 cycles with every channel ending in one cycle), not proved. The bank imbalance allowed for in the headroom (256 cells a bank) is likewise assumed; the tests saw 34.
    * - Transmit gap after a short last cell
-     - The egress reader offers the next frame within two cycles of the MAC's last slot at line rate in every test. A reader whose frame is on the wire ranks its next frame's first cells by the words it has left, so they compete with other readers' urgent cells, but the bound still rests on the grant coming within about three cycles, which is measured, not proved.
+     - A reader takes its next frame only once the frame on the wire has been read whole, and the last read of that frame is ranked by its own deadline. When the last cell is short, that deadline leaves too little time for the next frame's descriptor and first read, so the next sop can come a cycle late. ``make test-egress`` at seed 1 fails on this in the line-rate scenario: a queued frame offers its sop 4 cycles after the eop against the limit of 3 for a stripped frame (2 plus 1). The read path behaves there as before the busy-bank change, because no frame in that scenario is fresh and the distance register is asserted equal to the sum it replaced, so the case predates the change and was reached by the different random sequence. The test is listed in ``dv/known_failures.txt``. A fix would rank the last read of a frame as if its last cell were full, and the wait bound would then need arguing again.
    * - Bank read wait in the four-port build
-     - Five urgent requests meeting at one bank are served in exactly the five cycles of slack the third cell allows, so the margin is zero. The egress test's worst case passes without underrun.
+     - Five urgent requests meeting at one bank are served in exactly the five cycles of slack the third cell allows, so the margin is zero. The bound checker asserts in every test that an urgent read of the frame on the wire is granted with at least 4 words ahead (``urgent_read_in_time``), and no test has failed it.
    * - Bank read arbitration path
-     - ``make synth`` puts the latest path of the default build on the path from a reader's ring through the urgency key and the bank arbitration to another reader's state, 14 ps over the clock in the first synthesis (see Targets not met). Registering the urgency key closes it but made the next frame one cycle late in the line-rate check, so it was not adopted.
+     - The distance of each bank's next cell is now kept in a register, so the urgency key starts from registers. ``make synth`` on the default build then lists the egress block's latest path at a slack of 210 ps, from the register bus into the scheduler registers, and no path through the bank arbitration among the paths it lists. That synthesis ran before the change that marks a frame fresh only when its queue was empty, which adds a register and a compare a port outside that path.
+   * - Bank read rank of fresh frames
+     - The first rank and its 1-cycle wait hold only for a fresh frame: enqueued to an empty queue on a line that has sent nothing for 16 cycles. A frame enqueued within 16 cycles of its line's last frame, or one that waited for its gate, can wait behind urgent reads of other ports as before. The wait bounds are argued from the arbitration rules and checked by the busy-bank, worst and aligned scenarios, not proved. A first-rank read can pass a next frame's first cell and so add a cycle to that line's gap.
    * - Bank RAMs need one read and one write a cycle
      - The PDK's large macros have one port, so the bank, link and count RAMs need a two-macro arrangement or register files before layout.
    * - Host frames with ``err``

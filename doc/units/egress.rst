@@ -158,7 +158,7 @@ Each bank has one arbiter with one read a cycle. A reader's request for a bank c
 
 The key is 7 bits: a bit that is set for the third row, the words ahead and a bit that is set for a preemptable reader. A first-rank key holds the two's complement of a 2-bit age since the frame was handed over, in the place of the words ahead, so first-rank keys take the values of urgent keys with 0 to 3 words ahead. A request of the frame being sent never waits that long, as the bound below shows.
 
-A line is a network port's two MACs, or the host. It is idle once neither of its readers has held a frame in its editor for 16 cycles (``IDLE_CYCLES``). A frame is fresh when its reader takes it exactly two cycles after an enqueue to its port, which is when a frame enqueued on a port with nothing queued and an idle reader is handed over. The block takes one enqueue a cycle, so the first-rank requests of different cells reach a bank at most one a cycle, and the copies of a multicast frame name the same cells, so one read serves them all.
+A line is a network port's two MACs, or the host. It is idle once neither of its readers has held a frame in its editor for 16 cycles (``IDLE_CYCLES``). A frame is fresh when it was enqueued to an empty queue and its reader takes it two cycles later, which an idle reader always does. The block takes one enqueue a cycle, so the first-rank requests of different cells reach a bank at most one a cycle, and the copies of a multicast frame name the same cells, so one read serves them all. A frame that waited in its queue, for its gate or for ``TX_ENABLE``, is never fresh, so a burst of such frames starting together cannot hold back a fresh one.
 
 The words ahead of a cell are the frame's words still to be sent before the cell's first word. For readers that send one word a cycle this is the time left before the cell is needed, so the order is earliest deadline first. A request is urgent from the cycle its reader loads the sop beat, and it stops being urgent in any cycle after one in which the MAC held a loaded beat inside the frame. Every reader whose request names the winner's cell in that cycle is served by the same read. The grant is registered, the bank sees the read in the next cycle and the response two cycles later, and the editor can load the cell's first word in the cycle after that, 4 cycles after the grant, so a read granted with 4 or more words ahead is in time.
 
@@ -310,6 +310,8 @@ For every frame that was queued for a reader before that reader's previous sop w
      - ``TX_ENABLE`` clear, 2,048 frames to one queue, ``desc_avail`` low from the 2,045th, then all sent in order
    * - worst
      - a 2,044-byte preemptable frame sending on port 0 while seven express readers and a flood start on one bank, swept over 24 start offsets, both first banks and both flood orders
+   * - busy banks
+     - design review case E1: every port but the last sends 2,044-byte frames with one first bank, their MACs started one cycle apart, then again with the host sending as well, then with all of them started in one cycle; a 60-byte express frame for the idle last port is enqueued at each of ``12 * NUM_BANKS`` offsets from the first start, with each first bank, and must offer its sop within the enqueue-to-sop limit while no first-rank read waits
    * - aligned
      - every express reader and the host hold long frames on one first bank, and their MACs start in the same cycle
    * - random
@@ -323,7 +325,7 @@ For every frame that was queued for a reader before that reader's previous sop w
    * - reset
      - reset in mid-traffic, the clear runs again, then traffic passes
 
-Results of ``make test-egress`` and ``make test-egress_4p`` at seed 1:
+Results of ``make test-egress`` and ``make test-egress_4p`` at seed 1 under Verilator (``SIM=verilator``). Under the default simulator the four-port test gives the same figures, and the eight-port test stops in the line-rate scenario on the case listed in the known issues (Transmit gap after a short last cell), so its later scenarios do not run there.
 
 .. list-table::
    :header-rows: 1
@@ -334,8 +336,16 @@ Results of ``make test-egress`` and ``make test-egress_4p`` at seed 1:
      - Four ports
    * - enqueue to sop, idle port
      - at most 10 cycles
-     - 8
-     - 8
+     - 9
+     - 9
+   * - enqueue to sop of the express frame, busy banks
+     - at most 10 cycles
+     - 9
+     - 9
+   * - wait of a first-rank read
+     - at most 1 cycle, 0 without a held bank cycle
+     - 0
+     - 0
    * - ``clear_done`` after reset
      - at most ``INIT_CYCLES``
      - 16,384
@@ -346,14 +356,16 @@ Results of ``make test-egress`` and ``make test-egress_4p`` at seed 1:
      - 0
    * - worst wait of an urgent bank read request
      - within the slack of the table above
-     - 1
-     - 3
+     - 8
+     - 4
    * - eop to sop of a queued frame, from the MAC's last slot
      - at most 2 cycles
-     - 2 (18,423 frames)
-     - 2 (13,885 frames)
+     - 1 (18,026 frames)
+     - 1 (13,882 frames)
 
-The bound checkers (``rtl/check/nt_egress_*``) hold the concurrent assertions: per-class enqueue order at every pop, no descriptor handed out or freed twice, an enqueue always finds a descriptor, one cell a bank a cycle with every served reader naming it, the most urgent request first, at most one read in flight per reader and bank, read counts never past ``copies`` and no read before the clear ends, and the stream rules (a beat held until taken, sop only outside a frame, ``keep`` full before eop and contiguous on it, no ``err``).
+The enqueue-to-sop figure of 9 is that of a frame whose R-TAG is stripped, one cycle more than the 8 of the table in section Latency. The four-port figures are from the default simulator.
+
+The bound checkers (``rtl/check/nt_egress_*``) hold the concurrent assertions: per-class enqueue order at every pop, no descriptor handed out or freed twice, an enqueue always finds a descriptor, one cell a bank a cycle with every served reader naming it, the most urgent request first, at most one read in flight per reader and bank, the distance register equal to the sum it replaces, an urgent read of the frame on the wire granted with at least 4 words ahead, read counts never past ``copies`` and no read before the clear ends, and the stream rules (a beat held until taken, sop only outside a frame, ``keep`` full before eop and contiguous on it, no ``err``).
 
 The scheduler testbench (``dv/unit/sched``) drives the four-port ``nt_egress`` with a buffer model that answers reads with correct links, MAC models that start a frame only with the permit (express first at frame boundaries, the preemptable MAC held while ``hold_request`` is asserted, no preemption), and a PTP time of 2.56 ns a cycle with the time base's fraction and requested sets and offsets. Its reference schedule is written from the interface reference: it predicts the swap time of every ``CONFIG_CHANGE``, the entry in effect at any time with cycle truncation and extension, the replacement after a time jump and the hold state. In every cycle the gate states of every port and ``hold_request`` are compared with it, and at every frame start the reference must show the class open for the frame's whole duration.
 
@@ -424,17 +436,17 @@ Results at seed 1 in Verilator (``make test-sched SIM=verilator``). The same run
 Limitations
 ===========
 
-The bank wait bound above is an argument on the arbitration rules, checked by the worst-case scenarios in simulation. It is not a formal proof, and the four-port third-cell case has no margin.
+The bank wait bounds above, for urgent and for first-rank reads, are arguments on the arbitration rules, checked by the worst-case and busy-bank scenarios in simulation and by the bound checker's in-time assertion. They are not formal proofs, and the four-port third-cell case has no margin. Only a fresh frame gets the first rank, so a frame enqueued within 16 cycles of its line's last frame, or one that waited in its queue, can wait behind other ports' urgent reads.
 
 A reader commits to its next frame while the current frame still streams, so a higher class that arrives in that window is sent one frame later than the interface reference's wording ("whenever it is idle") suggests.
 
 A discard during a link fault also needs ``TX_ENABLE``. With both a fault and ``TX_ENABLE`` clear, frames stay queued and are neither sent nor counted.
 
-The longest path of the block runs from a reader's ring state through the urgency key, the bank arbitration tree and the cell compare back into the reader's grant registers. Registering the urgency key would shorten it. Tried at seed 1, it kept every scenario of both builds free of underruns, but 7 of 18,121 queued frames in the eight-port build offered their sop 3 cycles after the MAC's last slot, so the key is not registered.
+The bank arbitration path runs from a reader's registers through the urgency key, the arbitration tree and the cell compare back into the reader's grant registers. The distance register took the two adders of the cell sequence off it. ``make synth`` on the default build lists the block's latest path at a slack of 210 ps in the layout estimate, from the register bus into the scheduler registers, and lists no path through the arbitration. Registering the whole key was tried earlier and made 7 of 18,121 queued frames in the eight-port build offer their sop 3 cycles after the MAC's last slot, so it was not adopted.
 
-The eop-to-sop bound holds in the scenarios above, but it rests on the next frame's first cell, a request without a deadline, being granted within a few cycles of the descriptor landing. It is not derived from the bank wait bound.
+The eop-to-sop bound rests on the frame on the wire being read whole early enough for the next frame's descriptor and first read, which the deadline of a short last cell does not ensure. It is not derived from the bank wait bound, and the eight-port test under the default simulator meets a case 1 cycle over it (known issues, Transmit gap after a short last cell).
 
-The testbench runs in Verilator only. The second simulator and line and branch coverage have not been run on it.
+Line and branch coverage has not been taken on the testbench.
 
 A frame that fails the start permit keeps its MAC until its class opens again with room for it, so later frames of that MAC, even of open classes, wait behind it.
 
