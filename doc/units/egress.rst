@@ -156,7 +156,7 @@ Each bank has one arbiter with one read a cycle. A reader's request for a bank c
    * - a cell of a frame being discarded
      - last
 
-The key is 7 bits: a bit that is set for the third row, the words ahead and a bit that is set for a preemptable reader. A first-rank key holds the two's complement of a 2-bit age since the frame was handed over, in the place of the words ahead, so first-rank keys take the values of urgent keys with 0 to 3 words ahead. A request of the frame being sent never waits that long, as the bound below shows.
+The key is 8 bits: a bit that is set for the last two rows, a bit that is clear only in the first row, the words ahead and a bit that is set for a preemptable reader. A first-rank key holds only the one's complement of a 2-bit age since the frame was handed over, so it lies below every other key and the oldest first-rank request has the smallest.
 
 A line is a network port's two MACs, or the host. It is idle once neither of its readers has held a frame in its editor for 16 cycles (``IDLE_CYCLES``). A frame is fresh when it was enqueued to an empty queue and its reader takes it two cycles later, which an idle reader always does. The block takes one enqueue a cycle, so the first-rank requests of different cells reach a bank at most one a cycle, and the copies of a multicast frame name the same cells, so one read serves them all. A frame that waited in its queue, for its gate or for ``TX_ENABLE``, is never fresh, so a burst of such frames starting together cannot hold back a fresh one.
 

@@ -85,7 +85,6 @@ module nt_egress_bind;
       .next_cell    (next_cell),
       .read_distance(read_distance),
       .req_key      (req_key),
-      .first_rank   (first_rank),
       .in_frame     (in_frame),
       .head_base    (frame_entry[0].base)
   );

@@ -2,7 +2,7 @@ module nt_egress_read_check
   import nt_pkg::*;
 #(
     parameter int NUM_READERS = 17,
-    parameter int KEY_W = 7
+    parameter int KEY_W = 8
 ) (
     input logic                               clk,
     input logic                               rst_n,

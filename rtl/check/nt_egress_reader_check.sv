@@ -4,7 +4,7 @@ module nt_egress_reader_check
     parameter int NUM_BANKS = 4,
     parameter int SEQ_W = 8,
     parameter int NEXT_CELL_W = 8,
-    parameter int KEY_W = 7
+    parameter int KEY_W = 8
 ) (
     input logic                              clk,
     input logic                              rst_n,
@@ -21,7 +21,6 @@ module nt_egress_reader_check
     input logic [NEXT_CELL_W-1:0]            next_cell    [NUM_BANKS],
     input logic [      SEQ_W-1:0]            read_distance[NUM_BANKS],
     input logic [  NUM_BANKS-1:0][KEY_W-1:0] req_key,
-    input logic                              first_rank,
     input logic                              in_frame,
     input logic [      SEQ_W-1:0]            head_base
 );
@@ -41,9 +40,9 @@ module nt_egress_reader_check
     // the bank wait bound: an urgent read of the frame on the wire is never granted late
     urgent_read_in_time :
     assert property (@(posedge clk) disable iff (!rst_n)
-        grant[b] && !req_key[b][KEY_W-1] && !first_rank && in_frame && read_base == head_base
-        |-> req_key[b][KEY_W-2:1] >= (KEY_W - 2)'(MIN_WORDS_AHEAD))
-    else $error("bank %0d urgent read granted %0d words ahead", b, req_key[b][KEY_W-2:1]);
+        grant[b] && req_key[b][KEY_W-1:KEY_W-2] == 2'b01 && in_frame && read_base == head_base
+        |-> req_key[b][KEY_W-3:1] >= (KEY_W - 3)'(MIN_WORDS_AHEAD))
+    else $error("bank %0d urgent read granted %0d words ahead", b, req_key[b][KEY_W-3:1]);
 
     one_read_in_flight :
     assert property (@(posedge clk) disable iff (!rst_n) grant[b] |-> !in_flight[b])

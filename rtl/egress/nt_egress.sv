@@ -28,7 +28,7 @@ module nt_egress
 
   localparam int HOST_CHANNEL = 2 * NUM_PORTS;
   localparam int CELLS_PER_BANK = TOTAL_CELLS / NUM_BANKS;
-  localparam int KEY_W = 7;
+  localparam int KEY_W = 8;
   localparam int READ_COUNT_W = 4;
   localparam int WORD_INDEX_W = 9;
 

@@ -2,7 +2,7 @@ module nt_egress_bank_arb
   import nt_pkg::*;
 #(
     parameter int NUM_READERS = 17,
-    parameter int KEY_W = 7,
+    parameter int KEY_W = 8,
     parameter int SERVED_W = 4
 ) (
     input  logic                               clk,

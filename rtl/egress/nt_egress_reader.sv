@@ -4,7 +4,7 @@ module nt_egress_reader
     parameter int NUM_BANKS = 4,
     parameter int START_CELLS = 3,
     parameter bit PREEMPTABLE = 1'b0,
-    parameter int KEY_W = 7,
+    parameter int KEY_W = 8,
     localparam int SLOT_W = 3,
     localparam int SLOTS = 2 ** SLOT_W,
     localparam int URGENT_CELLS = 5,
@@ -144,7 +144,7 @@ module nt_egress_reader
   // from passing it again this way.
   assign first_rank = read_fresh && port_idle && !in_frame && frame_count != 2'd0
       && read_base == frame_entry[0].base;
-  assign first_key = KEY_W'({~first_age, 1'b0});
+  assign first_key = KEY_W'(~first_age);
   assign rsp_taken = rsp_hit & in_flight;
   assign words_in_cell = in_frame ? word_index[1:0] : 2'd0;
   assign req_copies = read_copies;
@@ -166,7 +166,7 @@ module nt_egress_reader
     assign req_cell[b] = next_addr[b];
     assign req_key[b] = read_discard ? DISCARD_KEY
         : (first_rank && distance < SEQ_W'(NUM_BANKS)) ? first_key
-        : {!(sending && distance < SEQ_W'(URGENT_CELLS)), words_ahead, PREEMPTABLE};
+        : {!(sending && distance < SEQ_W'(URGENT_CELLS)), 1'b1, words_ahead, PREEMPTABLE};
   end
 
   // cell number of a frame's first cell in bank b

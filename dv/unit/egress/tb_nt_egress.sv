@@ -7,6 +7,8 @@ module tb_nt_egress;
   localparam int NUM_BANKS = NUM_PORTS / 2;
   localparam int NUM_CHANNELS = 2 * NUM_PORTS + 1;
   localparam int HOST_CHANNEL = 2 * NUM_PORTS;
+  // urgency key width of the bank arbitration
+  localparam int KEY_W = 8;
   localparam int CELLS_PER_BANK = TOTAL_CELLS / NUM_BANKS;
   localparam int INIT_CYCLES = CELLS_PER_BANK + 16;
   localparam int SOP_LATENCY_LIMIT = 10;
@@ -706,13 +708,12 @@ module tb_nt_egress;
     for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
       int unsigned waited;
 
+      // the two upper key bits are 01 for an urgent request
       always @(posedge clk) begin
         if (!rst_n || !dut.g_channel[r].u_reader.req_valid[b]
             || dut.g_channel[r].u_reader.grant[b]) begin
           waited <= 0;
-        end else if (!dut.g_channel[r].u_reader.req_key[b][$bits(
-                dut.g_channel[r].u_reader.req_key[b]
-            )-1]) begin
+        end else if (dut.g_channel[r].u_reader.req_key[b][KEY_W-1-:2] == 2'b01) begin
           waited <= waited + 1;
           if (waited + 1 > worst_urgent_wait) worst_urgent_wait = waited + 1;
         end
