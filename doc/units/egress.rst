@@ -36,7 +36,7 @@ The egress block (``nt_egress``) holds the transmit queues of every destination,
      - scheduler registers of every port
    * - ``nt_egress_reader``
      - one a channel
-     - bank read requests, cell ring, start threshold, credit
+     - bank read requests and their urgency keys, cell ring, start threshold, credit
    * - ``nt_egress_edit``
      - one a channel
      - VLAN push, pop and rewrite, beat sequencing, stream output register
@@ -290,7 +290,7 @@ On an idle port the sop beat is valid 8 cycles after the enqueue cycle (e), agai
 
 A frame enqueued on an idle line with nothing queued is fresh, so its first reads rank first and wait at most 1 cycle (section Bank read arbitration). The spare cycles cover that wait and the R-TAG strip. A frame that is not fresh, for example one that waited for its gate or one enqueued within 16 cycles of its line's last frame, ranks its first reads with the other requests of a frame not yet started and can wait longer under bank load from other ports.
 
-In the latency budget of the interface reference the egress block takes 12 cycles from the enqueue to the start character on ``gmii_txd``: the 8 cycles above and 4 in the transmit MAC. The bank read wait of up to 1 cycle and the R-TAG strip come on top.
+In the latency budget of the interface reference the egress share is 12 cycles from the enqueue to the start character on ``gmii_txd``: the 8 cycles above and 4 from the valid sop beat to the start character (``make test-top_latency`` prints enqueue +12 for every frame). The bank read wait of up to 1 cycle and the R-TAG strip come on top.
 
 Verification
 ============

@@ -144,7 +144,7 @@ module nt_egress_reader
   // from passing it again this way.
   assign first_rank = read_fresh && port_idle && !in_frame && frame_count != 2'd0
       && read_base == frame_entry[0].base;
-  assign first_key = KEY_W'(~first_age);
+  assign first_key = {{(KEY_W - FIRST_AGE_W) {1'b0}}, ~first_age};
   assign rsp_taken = rsp_hit & in_flight;
   assign words_in_cell = in_frame ? word_index[1:0] : 2'd0;
   assign req_copies = read_copies;
