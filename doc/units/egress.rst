@@ -325,7 +325,7 @@ For every frame that was queued for a reader before that reader's previous sop w
    * - reset
      - reset in mid-traffic, the clear runs again, then traffic passes
 
-Results of ``make test-egress`` and ``make test-egress_4p`` at seed 1 under Verilator (``SIM=verilator``). Under the default simulator the four-port test gives the same figures, and the eight-port test stops in the line-rate scenario on the case listed in the known issues (Transmit gap after a short last cell), so its later scenarios do not run there.
+Results of ``make test-egress`` and ``make test-egress_4p`` at seed 1 under Verilator (``SIM=verilator``). Under the default simulator the four-port test passes with the same worst figures, and the eight-port test stops in the line-rate scenario on the case listed in the known issues (Transmit gap after a short last cell), so its later scenarios do not run there.
 
 .. list-table::
    :header-rows: 1
@@ -360,10 +360,10 @@ Results of ``make test-egress`` and ``make test-egress_4p`` at seed 1 under Veri
      - 4
    * - eop to sop of a queued frame, from the MAC's last slot
      - at most 2 cycles
-     - 1 (18,026 frames)
-     - 1 (13,882 frames)
+     - 1 (18,034 frames)
+     - 1 (13,930 frames)
 
-The enqueue-to-sop figure of 9 is that of a frame whose R-TAG is stripped, one cycle more than the 8 of the table in section Latency. The four-port figures are from the default simulator.
+The enqueue-to-sop figure of 9 is that of a frame whose R-TAG is stripped, one cycle more than the 8 of the table in section Latency.
 
 The bound checkers (``rtl/check/nt_egress_*``) hold the concurrent assertions: per-class enqueue order at every pop, no descriptor handed out or freed twice, an enqueue always finds a descriptor, one cell a bank a cycle with every served reader naming it, the most urgent request first, at most one read in flight per reader and bank, the distance register equal to the sum it replaces, an urgent read of the frame on the wire granted with at least 4 words ahead, read counts never past ``copies`` and no read before the clear ends, and the stream rules (a beat held until taken, sop only outside a frame, ``keep`` full before eop and contiguous on it, no ``err``).
 
