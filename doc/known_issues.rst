@@ -58,8 +58,6 @@ Weaknesses
      - A reader takes its next frame only once the frame on the wire has been read whole, and the last read of that frame is ranked by its own deadline. When the last cell is short, that deadline leaves too little time for the next frame's descriptor and first read, so the next sop can come a cycle late. ``make test-egress`` at seed 1 fails on this in the line-rate scenario: a queued frame offers its sop 4 cycles after the eop against the limit of 3 for a stripped frame (2 plus 1). The read path behaves there as before the busy-bank change, because no frame in that scenario is fresh and the distance register is asserted equal to the sum it replaced, so the case predates the change and was reached by the different random sequence. The test is listed in ``dv/known_failures.txt``. A fix would rank the last read of a frame as if its last cell were full, and the wait bound would then need arguing again.
    * - Bank read wait in the four-port build
      - Five urgent requests meeting at one bank are served in exactly the five cycles of slack the third cell allows, so the margin is zero. The bound checker asserts in every test that an urgent read of the frame on the wire is granted with at least 4 words ahead (``urgent_read_in_time``), and no test has failed it.
-   * - Bank read arbitration path
-     - The distance of each bank's next cell is now kept in a register, so the urgency key starts from registers. ``make synth`` on the default build then lists the egress block's latest path at a slack of 210 ps, from the register bus into the scheduler registers, and no path through the bank arbitration among the paths it lists. That synthesis ran before the change that marks a frame fresh only when its queue was empty, which adds a register and a compare a port outside that path.
    * - Bank read rank of fresh frames
      - The first rank and its 1-cycle wait hold only for a fresh frame: enqueued to an empty queue on a line that has sent nothing for 16 cycles. A frame enqueued within 16 cycles of its line's last frame, or one that waited for its gate, can wait behind urgent reads of other ports as before. The wait bounds are argued from the arbitration rules and checked by the busy-bank, worst and aligned scenarios, not proved. A first-rank read can pass a next frame's first cell and so add a cycle to that line's gap.
    * - Bank RAMs need one read and one write a cycle

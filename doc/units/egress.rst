@@ -442,7 +442,7 @@ A reader commits to its next frame while the current frame still streams, so a h
 
 A discard during a link fault also needs ``TX_ENABLE``. With both a fault and ``TX_ENABLE`` clear, frames stay queued and are neither sent nor counted.
 
-The bank arbitration path runs from a reader's registers through the urgency key, the arbitration tree and the cell compare back into the reader's grant registers. The distance register took the two adders of the cell sequence off it. ``make synth`` on the default build lists the block's latest path at a slack of 210 ps in the layout estimate, from the register bus into the scheduler registers, and lists no path through the arbitration. Registering the whole key was tried earlier and made 7 of 18,121 queued frames in the eight-port build offer their sop 3 cycles after the MAC's last slot, so it was not adopted.
+The bank arbitration path runs from a reader's registers through the urgency key, the arbitration tree and the cell compare back into the reader's grant registers. The distance register took the two adders of the cell sequence off it. ``make synth`` on the default build lists the block's latest path at a slack of 303 ps in the layout estimate, from the register bus into the scheduler registers, and lists no path through the arbitration. Registering the whole key was tried earlier and made 7 of 18,121 queued frames in the eight-port build offer their sop 3 cycles after the MAC's last slot, so it was not adopted.
 
 The eop-to-sop bound rests on the frame on the wire being read whole early enough for the next frame's descriptor and first read, which the deadline of a short last cell does not ensure. It is not derived from the bank wait bound, and the eight-port test under the default simulator meets a case 1 cycle over it (known issues, Transmit gap after a short last cell).
 
