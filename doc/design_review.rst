@@ -97,7 +97,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - Seven egress ports send long frames and the eighth is idle. The seven readers, started one cycle apart, use one bank in seven consecutive cycles, and an express frame for the idle port has its first cell there, so with transmitting readers ranked first its first read waits seven cycles and the frame leaves at 44 + 7 = 51 cycles.
      - high
      - A frame enqueued to an empty queue and taken by its reader two cycles later, on a line that has sent nothing for 16 cycles, ranks its first reads ahead of every other bank read, the longest waiting first. Such frames reach a bank at most one a cycle, so the first read waits at most 1 cycle (a held bank cycle). A line that passes a transmitting reader this way cannot also have passed it while sending, so the transmitting readers' worst waits are unchanged. The latency budget of the interface reference now holds a bank read wait of up to 1 cycle.
-     - ``egress`` and ``egress_4p`` (``busy banks``: every other port sending long frames started one cycle apart or together, with and without the host, the express frame at every offset over three rounds of the banks and every first bank; no first-rank wait, enqueue to sop at most 9 cycles); ``urgent_read_in_time`` asserted in every test
+     - ``egress`` and ``egress_4p`` (``busy banks``: every other port sending long frames started one cycle apart or together, with and without the host, the express frame at every offset over three rounds of the banks and every first bank; no first-rank wait, enqueue to sop at most 9 cycles); ``top_express_busy_banks`` (seven long frames to idle ports, started one cycle apart or together, and a 64-byte express frame to the eighth over every offset and first bank: at most 41 cycles from the last byte and 12 from the enqueue); ``urgent_read_in_time`` asserted in every test
    * - E2
      - A bank's free list takes frees before returns, so a bank freed in every cycle holds back a dropped frame's returns without a bound.
      - medium
