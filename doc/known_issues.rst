@@ -55,7 +55,7 @@ Weaknesses
    * - Cell write bound
      - The bound of 16 cycles from a frame's handle to its last cell write, on which the cell FIFO depth rests, is asserted and measured (15 cycles with every channel ending in one cycle), not proved. The bank imbalance allowed for in the headroom (256 cells a bank) is likewise assumed; the tests saw 34.
    * - Transmit gap after a short last cell
-     - A reader takes its next frame only once the frame on the wire has been read whole, and the last read of that frame is ranked by its own deadline. When the last cell is short, that deadline leaves too little time for the next frame's descriptor and first read, so the next sop can come a cycle late. ``make test-egress`` at seed 1 fails on this in the line-rate scenario: a queued frame offers its sop 4 cycles after the eop against the limit of 3 for a stripped frame (2 plus 1). The read path behaves there as before the busy-bank change, because no frame in that scenario is fresh and the distance register is asserted equal to the sum it replaced, so the case predates the change and was reached by the different random sequence. The test is listed in ``dv/known_failures.txt``. A fix would rank the last read of a frame as if its last cell were full, and the wait bound would then need arguing again.
+     - A reader takes its next frame only once the frame on the wire has been read whole, and the last read of that frame is ranked by its own deadline. When the last cell is short, that deadline leaves too little time for the next frame's descriptor and first read, so the next sop can come a cycle late. ``make test-egress`` at seed 1 fails on this in the line-rate scenario: a queued frame offers its sop 4 cycles after the eop against the limit of 3 for a stripped frame (2 plus 1). The read path behaves there as before the busy-bank change, because no frame in that scenario is fresh and the distance register is asserted equal to the sum it replaced, so the case predates the change and was reached by the different random sequence. The test is listed in ``dv/known_failures.txt``. Under Verilator the same seed takes another random sequence and the test passes, so a run with ``SIM=verilator`` reports the listed entry as passing. A fix would rank the last read of a frame as if its last cell were full, and the wait bound would then need arguing again.
    * - Bank read wait in the four-port build
      - Five urgent requests meeting at one bank are served in exactly the five cycles of slack the third cell allows, so the margin is zero. The bound checker asserts in every test that an urgent read of the frame on the wire is granted with at least 4 words ahead (``urgent_read_in_time``), and no test has failed it.
    * - Bank read rank of fresh frames
