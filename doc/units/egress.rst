@@ -36,7 +36,7 @@ The egress block (``nt_egress``) holds the transmit queues of every destination,
      - scheduler registers of every port
    * - ``nt_egress_reader``
      - one a channel
-     - bank read requests, cell ring, start threshold, credit
+     - bank read requests and their urgency keys, cell ring, start threshold, credit
    * - ``nt_egress_edit``
      - one a channel
      - VLAN push, pop and rewrite, beat sequencing, stream output register
@@ -147,16 +147,36 @@ Each bank has one arbiter with one read a cycle. A reader's request for a bank c
 
    * - Request
      - Key order
+   * - the first cell in the bank of a fresh frame on an idle line, before its sop
+     - first, the longest waiting first
    * - a cell of the frame being sent at most four cells past the cell being sent, its MAC taking beats
-     - first, fewest words ahead of the cell first, express before preemptable at equal words
+     - next, fewest words ahead of the cell first, express before preemptable at equal words
    * - any other cell (deeper in the ring, the next frame, a frame not yet started, a frame its MAC holds)
      - next, in the same order, the next frame's words counted from the cell being sent
    * - a cell of a frame being discarded
      - last
 
-The words ahead of a cell are the frame's words still to be sent before the cell's first word. For readers that send one word a cycle this is the time left before the cell is needed, so the order is earliest deadline first. A request is urgent from the cycle its reader loads the sop beat, and it stops being urgent in any cycle after one in which the MAC held a loaded beat inside the frame. Every reader whose request names the winner's cell in that cycle is served by the same read. The grant is registered, the bank sees the read in the next cycle and the response two cycles later, and the editor can load the cell's first word in the cycle after that, 4 cycles after the grant.
+The key is 8 bits: a bit that is set for the last two rows, a bit that is clear only in the first row, the words ahead and a bit that is set for a preemptable reader. A first-rank key holds only the one's complement of a 2-bit age since the frame was handed over, so it lies below every other key and the oldest first-rank request has the smallest.
 
-The worst wait of an urgent request is bounded as follows. The two MACs of a port take turns on the line, so at most ``NUM_PORTS + 1`` readers send at once (9 or 5), and a reader whose MAC holds it is not urgent. A reader has at most one request at a bank. Once served, it can ask the same bank again only after the response has returned, 4 cycles later, and then for a cell ``NUM_BANKS`` places further on, with at least 12 words ahead in the eight-port build and 7 in the four-port build. In the eight-port build a request that has waited 4 cycles has at most 11 words ahead, so every other sending reader passes it at most once and the wait is at most 8 cycles. In the four-port build a request with 8 words ahead is granted within 4 cycles, before any reader can come back, and a request with 15 words ahead can be passed at most twice by each of the 4 other sending readers. The slack of a request is set by the words ahead when it becomes urgent:
+A line is a network port's two MACs, or the host. It is idle once neither of its readers has held a frame in its editor for 16 cycles (``IDLE_CYCLES``). A frame is fresh when it was enqueued to an empty queue and its reader takes it two cycles later, which an idle reader always does. The block takes one enqueue a cycle, so the first-rank requests of different cells reach a bank at most one a cycle, and the copies of a multicast frame name the same cells, so one read serves them all. A frame that waited in its queue, for its gate or for ``TX_ENABLE``, is never fresh, so a burst of such frames starting together cannot hold back a fresh one.
+
+The words ahead of a cell are the frame's words still to be sent before the cell's first word. For readers that send one word a cycle this is the time left before the cell is needed, so the order is earliest deadline first. A request is urgent from the cycle its reader loads the sop beat, and it stops being urgent in any cycle after one in which the MAC held a loaded beat inside the frame. Every reader whose request names the winner's cell in that cycle is served by the same read. The grant is registered, the bank sees the read in the next cycle and the response two cycles later, and the editor can load the cell's first word in the cycle after that, 4 cycles after the grant, so a read granted with 4 or more words ahead is in time.
+
+The distance of each bank's next cell from the oldest cell of the ring is kept in a register (``read_distance``) that is loaded from the next cycle's values, with the grant only choosing between two sums. The key is therefore formed from registers by a 5-bit subtraction and the urgency terms, and the adders of the cell sequence are off the arbitration path. Its behaviour is that of the sum it replaces, and the bound checker asserts the two equal in every cycle.
+
+First-rank wait
+---------------
+
+First-rank requests reach a bank at most one a cycle and are served oldest first ahead of every other request. A held bank cycle of the buffer's return rule comes at most once in 12 cycles, and at most ``NUM_PORTS + 1`` lines can become fresh in a row before one of them must first send its frame and then stay idle for 16 cycles. A first-rank request therefore waits at most for one that arrived a cycle earlier behind a held cycle, so its wait is at most 1 cycle. With its first reads granted in the cycle after the frame is handed over, a fresh frame offers its sop 8 cycles after its enqueue, and at most 9 with the wait, 10 with an R-TAG strip.
+
+Urgent wait
+-----------
+
+The worst wait of an urgent request R is bounded by counting the reads granted ahead of it, by line. The two MACs of a port take turns on the line, so at most ``NUM_PORTS + 1`` lines (9 or 5) hold a reader that sends, and a reader whose MAC holds it is not urgent. A reader has at most one request at a bank. Once served, it can ask the same bank again only after the response has returned, 4 cycles later, and then for a cell ``NUM_BANKS`` places further on, with at least 12 words ahead in the eight-port build and 7 in the four-port build.
+
+A line passes R with a first-rank read at most once. It cannot also have passed R while sending: a reader that is granted a read with 4 or more words ahead stays in its frame at least 5 more cycles, and the line must then be idle for 16 cycles, longer than R can wait. After the first-rank read the frame's next cell in that bank becomes urgent at sop, at least 4 cycles later, with 16 words ahead in the eight-port build, when R has at most 12 left, so in that build it does not pass R. In the four-port build it becomes urgent with 8 words ahead and counts as the line's second pass, like a sending reader's return. The first rank therefore changes no figure below, because the bound counts lines, and a line that is idle sends nothing.
+
+In the eight-port build a request that has waited 4 cycles has at most 11 words ahead, so every other line passes it at most once and the wait is at most 8 cycles. In the four-port build a request with 8 words ahead is granted within 4 cycles, before any line can come back, and a request with 15 words ahead can be passed at most twice by each of the 4 other lines. The slack of a request is set by the words ahead when it becomes urgent:
 
 .. list-table::
    :header-rows: 1
@@ -192,7 +212,9 @@ The worst wait of an urgent request is bounded as follows. The two MACs of a por
      - 4 cycles
      - 4 cycles
 
-The slack counts the cycles in which a grant still lets the editor load the cell's first word on time, less one. In the four-port build a cell needs the link of the cell two places before it, so a late cell can hand its lateness to the next cell of its bank. That cell then has 4 cycles of slack plus whatever the earlier cell had left, so the lateness never grows. The four-port case has no margin: five readers whose urgent requests meet at one bank in one cycle are served in exactly the 5 cycles allowed. The testbench measures the worst wait of an urgent request (``make test-egress``, ``make test-egress_4p``).
+The slack counts the cycles in which a grant still lets the editor load the cell's first word on time, less one. In the four-port build a cell needs the link of the cell two places before it, so a late cell can hand its lateness to the next cell of its bank. That cell then has 4 cycles of slack plus whatever the earlier cell had left, so the lateness never grows. The four-port case has no margin: five lines whose urgent requests meet at one bank in one cycle are served in exactly the 5 cycles allowed. The bound checker asserts the result directly (``urgent_read_in_time``): an urgent read of the frame on the wire is never granted with fewer than 4 words ahead. The testbench also measures the worst wait of an urgent request and of a first-rank request (``make test-egress``, ``make test-egress_4p``).
+
+The count of returns assumes that a reader's next cell in a bank lies ``NUM_BANKS`` places on. At a frame boundary the next frame's first cell in that bank can lie closer, so a line that ends one frame and starts the next can pass R once more with the next frame's first cell. The margin of 3 cycles in the eight-port build covers three such lines, and the four-port cases of 8 words are too short for a line to return. This is argued, not proved.
 
 Multicast read counts
 =====================
@@ -266,7 +288,9 @@ On an idle port the sop beat is valid 8 cycles after the enqueue cycle (e), agai
    * - e + 8
      - sop beat valid
 
-The two spare cycles cover a bank wait of the first cells. Under bank load from other ports the first cells are requests of a frame not yet started and may wait longer.
+A frame enqueued on an idle line with nothing queued is fresh, so its first reads rank first and wait at most 1 cycle (section Bank read arbitration). The spare cycles cover that wait and the R-TAG strip. A frame that is not fresh, for example one that waited for its gate or one enqueued within 16 cycles of its line's last frame, ranks its first reads with the other requests of a frame not yet started and can wait longer under bank load from other ports.
+
+In the latency budget of the interface reference the egress share is 12 cycles from the enqueue to the start character on ``gmii_txd``: the 8 cycles above and 4 from the valid sop beat to the start character (``make test-top_latency`` prints enqueue +12 for every frame). The bank read wait of up to 1 cycle and the R-TAG strip come on top.
 
 Verification
 ============
@@ -286,6 +310,8 @@ For every frame that was queued for a reader before that reader's previous sop w
      - ``TX_ENABLE`` clear, 2,048 frames to one queue, ``desc_avail`` low from the 2,045th, then all sent in order
    * - worst
      - a 2,044-byte preemptable frame sending on port 0 while seven express readers and a flood start on one bank, swept over 24 start offsets, both first banks and both flood orders
+   * - busy banks
+     - design review case E1: every port but the last sends 2,044-byte frames with one first bank, their MACs started one cycle apart, then again with the host sending as well, then with all of them started in one cycle; a 60-byte express frame for the idle last port is enqueued at each of ``12 * NUM_BANKS`` offsets from the first start, with each first bank, and must offer its sop within the enqueue-to-sop limit while no first-rank read waits
    * - aligned
      - every express reader and the host hold long frames on one first bank, and their MACs start in the same cycle
    * - random
@@ -299,7 +325,7 @@ For every frame that was queued for a reader before that reader's previous sop w
    * - reset
      - reset in mid-traffic, the clear runs again, then traffic passes
 
-Results of ``make test-egress`` and ``make test-egress_4p`` at seed 1:
+Results of ``make test-egress`` and ``make test-egress_4p`` at seed 1 under Verilator (``SIM=verilator``). Under the default simulator the four-port test passes with the same worst figures, and the eight-port test stops in the line-rate scenario on the case listed in the known issues (Transmit gap after a short last cell), so its later scenarios do not run there.
 
 .. list-table::
    :header-rows: 1
@@ -310,8 +336,16 @@ Results of ``make test-egress`` and ``make test-egress_4p`` at seed 1:
      - Four ports
    * - enqueue to sop, idle port
      - at most 10 cycles
-     - 8
-     - 8
+     - 9
+     - 9
+   * - enqueue to sop of the express frame, busy banks
+     - at most 10 cycles
+     - 9
+     - 9
+   * - wait of a first-rank read
+     - at most 1 cycle, 0 without a held bank cycle
+     - 0
+     - 0
    * - ``clear_done`` after reset
      - at most ``INIT_CYCLES``
      - 16,384
@@ -322,14 +356,16 @@ Results of ``make test-egress`` and ``make test-egress_4p`` at seed 1:
      - 0
    * - worst wait of an urgent bank read request
      - within the slack of the table above
-     - 1
-     - 3
+     - 8
+     - 4
    * - eop to sop of a queued frame, from the MAC's last slot
      - at most 2 cycles
-     - 2 (18,423 frames)
-     - 2 (13,885 frames)
+     - 1 (18,034 frames)
+     - 1 (13,930 frames)
 
-The bound checkers (``rtl/check/nt_egress_*``) hold the concurrent assertions: per-class enqueue order at every pop, no descriptor handed out or freed twice, an enqueue always finds a descriptor, one cell a bank a cycle with every served reader naming it, the most urgent request first, at most one read in flight per reader and bank, read counts never past ``copies`` and no read before the clear ends, and the stream rules (a beat held until taken, sop only outside a frame, ``keep`` full before eop and contiguous on it, no ``err``).
+The enqueue-to-sop figure of 9 is that of a frame whose R-TAG is stripped, one cycle more than the 8 of the table in section Latency.
+
+The bound checkers (``rtl/check/nt_egress_*``) hold the concurrent assertions: per-class enqueue order at every pop, no descriptor handed out or freed twice, an enqueue always finds a descriptor, one cell a bank a cycle with every served reader naming it, the most urgent request first, at most one read in flight per reader and bank, the distance register equal to the sum it replaces, an urgent read of the frame on the wire granted with at least 4 words ahead, read counts never past ``copies`` and no read before the clear ends, and the stream rules (a beat held until taken, sop only outside a frame, ``keep`` full before eop and contiguous on it, no ``err``).
 
 The scheduler testbench (``dv/unit/sched``) drives the four-port ``nt_egress`` with a buffer model that answers reads with correct links, MAC models that start a frame only with the permit (express first at frame boundaries, the preemptable MAC held while ``hold_request`` is asserted, no preemption), and a PTP time of 2.56 ns a cycle with the time base's fraction and requested sets and offsets. Its reference schedule is written from the interface reference: it predicts the swap time of every ``CONFIG_CHANGE``, the entry in effect at any time with cycle truncation and extension, the replacement after a time jump and the hold state. In every cycle the gate states of every port and ``hold_request`` are compared with it, and at every frame start the reference must show the class open for the frame's whole duration.
 
@@ -400,17 +436,17 @@ Results at seed 1 in Verilator (``make test-sched SIM=verilator``). The same run
 Limitations
 ===========
 
-The bank wait bound above is an argument on the arbitration rules, checked by the worst-case scenarios in simulation. It is not a formal proof, and the four-port third-cell case has no margin.
+The bank wait bounds above, for urgent and for first-rank reads, are arguments on the arbitration rules, checked by the worst-case and busy-bank scenarios in simulation and by the bound checker's in-time assertion. They are not formal proofs, and the four-port third-cell case has no margin. Only a fresh frame gets the first rank, so a frame enqueued within 16 cycles of its line's last frame, or one that waited in its queue, can wait behind other ports' urgent reads.
 
 A reader commits to its next frame while the current frame still streams, so a higher class that arrives in that window is sent one frame later than the interface reference's wording ("whenever it is idle") suggests.
 
 A discard during a link fault also needs ``TX_ENABLE``. With both a fault and ``TX_ENABLE`` clear, frames stay queued and are neither sent nor counted.
 
-The longest path of the block runs from a reader's ring state through the urgency key, the bank arbitration tree and the cell compare back into the reader's grant registers. Registering the urgency key would shorten it. Tried at seed 1, it kept every scenario of both builds free of underruns, but 7 of 18,121 queued frames in the eight-port build offered their sop 3 cycles after the MAC's last slot, so the key is not registered.
+The bank arbitration path runs from a reader's registers through the urgency key, the arbitration tree and the cell compare back into the reader's grant registers. The distance register took the two adders of the cell sequence off it. ``make synth`` on the default build lists the block's latest path at a slack of 303 ps in the layout estimate, from the register bus into the scheduler registers, and lists no path through the arbitration. Registering the whole key was tried earlier and made 7 of 18,121 queued frames in the eight-port build offer their sop 3 cycles after the MAC's last slot, so it was not adopted.
 
-The eop-to-sop bound holds in the scenarios above, but it rests on the next frame's first cell, a request without a deadline, being granted within a few cycles of the descriptor landing. It is not derived from the bank wait bound.
+The eop-to-sop bound rests on the frame on the wire being read whole early enough for the next frame's descriptor and first read, which the deadline of a short last cell does not ensure. It is not derived from the bank wait bound, and the eight-port test under the default simulator meets a case 1 cycle over it (known issues, Transmit gap after a short last cell).
 
-The testbench runs in Verilator only. The second simulator and line and branch coverage have not been run on it.
+Line and branch coverage has not been taken on the testbench.
 
 A frame that fails the start permit keeps its MAC until its class opens again with room for it, so later frames of that MAC, even of open classes, wait behind it.
 

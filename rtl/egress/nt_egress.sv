@@ -28,12 +28,17 @@ module nt_egress
 
   localparam int HOST_CHANNEL = 2 * NUM_PORTS;
   localparam int CELLS_PER_BANK = TOTAL_CELLS / NUM_BANKS;
-  localparam int KEY_W = 7;
+  localparam int KEY_W = 8;
   localparam int READ_COUNT_W = 4;
   localparam int WORD_INDEX_W = 9;
 
   // cells held before sop: every first cell, the most the sop latency bound allows
   localparam int START_CELLS = NUM_BANKS;
+
+  // A port counts as idle this many cycles after its last frame ended, more than any urgent bank
+  // read can wait (unit description, bank read arbitration).
+  localparam int IDLE_CYCLES = 16;
+  localparam int IDLE_W = $clog2(IDLE_CYCLES + 1);
 
   localparam int GCL_INDEX_W = $clog2(GCL_DEPTH);
 
@@ -132,6 +137,9 @@ module nt_egress
   logic    [    MAX_DEST-1:0]                              drop_link;
 
   // per-channel reader signals
+  logic    [NUM_CHANNELS-1:0]                              channel_in_frame;
+  logic    [   NUM_PORTS:0]                                line_idle;
+  port_mask_t                                              enq_fresh;
   logic    [NUM_CHANNELS-1:0]                              want_frame;
   logic    [NUM_CHANNELS-1:0]                              want_discard;
   logic    [NUM_CHANNELS-1:0][   NUM_BANKS-1:0]            reader_req_valid;
@@ -183,6 +191,22 @@ module nt_egress
         assign dest_want_frame   = want_frame[2*q+:2];
         assign dest_want_discard = want_discard[2*q+:2];
       end
+
+      // an enqueue to an empty queue, two cycles on, when an idle reader takes it
+      logic alone_one_ago;
+      logic alone_two_ago;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          alone_one_ago <= 1'b0;
+          alone_two_ago <= 1'b0;
+        end else begin
+          alone_one_ago <= enq.valid && enq.dest[q] && class_queued == '0;
+          alone_two_ago <= alone_one_ago;
+        end
+      end
+
+      assign enq_fresh[q] = alone_two_ago;
 
       nt_egress_queue u_queue (
           .clk          (clk),
@@ -317,6 +341,7 @@ module nt_egress
 
       assign unused_link_fault = link_fault[q];
       assign desc_avail[q] = 1'b0;
+      assign enq_fresh[q] = 1'b0;
       assign sched_load[q] = '0;
       assign sched_desc[q] = '0;
       assign sched_class[q] = '0;
@@ -368,6 +393,10 @@ module nt_egress
     logic                          edit_err;
     tx_meta_t                      edit_meta;
 
+    localparam int LINE = (r == HOST_CHANNEL) ? NUM_PORTS : r / 2;
+
+    assign channel_in_frame[r] = in_frame;
+
     nt_egress_reader #(
         .NUM_BANKS  (NUM_BANKS),
         .START_CELLS(START_CELLS),
@@ -380,6 +409,8 @@ module nt_egress
         .load_desc      (sched_desc[DEST]),
         .load_class     (sched_class[DEST]),
         .load_discard   (sched_discard[DEST]),
+        .load_fresh     (enq_fresh[DEST]),
+        .port_idle      (line_idle[LINE]),
         .want_frame     (want_frame[r]),
         .want_discard   (want_discard[r]),
         .req_valid      (reader_req_valid[r]),
@@ -531,6 +562,30 @@ module nt_egress
   assign credit.port = credit_port;
   assign credit.tclass = credit_class;
   assign credit.cells = credit_cells;
+
+  // idle time of every port's transmit line, the host's last
+  for (genvar p = 0; p <= NUM_PORTS; p++) begin : g_idle
+    logic              busy;
+    logic [IDLE_W-1:0] idle_count;
+
+    if (p == NUM_PORTS) begin : g_host
+      assign busy = channel_in_frame[HOST_CHANNEL];
+    end else begin : g_port
+      assign busy = channel_in_frame[2*p] || channel_in_frame[2*p+1];
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || busy) begin
+        idle_count <= '0;
+        line_idle[p] <= 1'b0;
+      end else begin
+        if (idle_count != IDLE_W'(IDLE_CYCLES)) begin
+          idle_count <= idle_count + 1'b1;
+        end
+        line_idle[p] <= idle_count == IDLE_W'(IDLE_CYCLES);
+      end
+    end
+  end
 
   // bank read arbitration and read counts
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
