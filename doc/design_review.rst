@@ -103,3 +103,8 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - medium
      - A return that has waited eight cycles makes the bank skip one read, and the free that read would have made leaves the write port to the return three cycles later, so a return waits at most 12 cycles.
      - ``buffer`` and ``buffer4`` (``frees`` scenario: frees at full rate beside drops, longest wait 11 cycles; the bound and the skipped read are asserted)
+   * - S4
+     - A one-step Sync is queued when software applies a time offset. A residence taken as the difference of two PTP timestamps then includes the offset, so its correction is wrong by that amount.
+     - high
+     - Residence is measured on an elapsed count that runs at the trimmed rate and that sets and adjustments never change. The receive MACs and the host port stamp each frame with it, and the frame carries the stamp to the transmit path.
+     - ``time_base`` (the elapsed count against an exact model in every cycle, under random sets, adjustments and increments); ``ts_offset`` and ``mac_port`` (receive elapsed stamps with offsets near both ends of the signed range); the top-level correction test is not yet written

@@ -119,6 +119,33 @@ Clock and time
 
 The PTP time is 48 bits of seconds and 32 bits of nanoseconds, plus a 32-bit fraction of a nanosecond that is not visible in timestamps. In the first cycle after reset the time is zero. Each later cycle adds the increment ``TIME_INC_NS + TIME_INC_FRAC / 2^32`` nanoseconds; its reset value is 2.56 ns (``TIME_INC_NS`` 2, ``TIME_INC_FRAC`` ``0x8F5C28F6``). The nanoseconds wrap at 10^9 into the seconds. Every timestamp is the time of the cycle named with it. A set loads seconds and nanoseconds and clears the fraction; an adjustment adds a signed nanosecond offset. Both take effect in the second cycle after the write of ``TIME_CMD``, atomically. A new increment is used from the third cycle after its write. ``TIME_SET_NS`` must be below 10^9 and the magnitude of ``TIME_ADJUST_NS`` below 10^9; other values give an undefined time.
 
+Elapsed count
+-------------
+
+Residence times are measured on a second count, the elapsed count, which runs at the same trimmed rate as the time but is never loaded by a set and never moved by an adjustment. A time change while a frame waits in the bridge therefore does not change the residence time given to that frame. The count is not visible in any register. It is kept as 32 bits of nanoseconds and a 32-bit fraction, and it is carried with a frame as the nanoseconds and the upper 16 bits of the fraction. The nanoseconds wrap at 2^32 (about 4.3 s), so a difference of two counts is taken modulo 2^32 and is exact for any residence below that.
+
+The count is defined by two values of each cycle c. ``E(c)`` is the count of cycle c, and ``A(c)`` is the count of cycle c + 4, which the transmit path reads four cycles ahead of the start character. With ``INC(c)`` the increment that the time adds in the step from cycle c to c + 1 (``TIME_INC_NS + TIME_INC_FRAC / 2^32``, including a step that a set or an adjustment replaces):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Rule
+   * - ``A(0)``, the first cycle after reset
+     - four reset increments, 10 ns and the fraction ``0x3D70A3D8``
+   * - ``A(c + 1)``
+     - ``A(c) + INC(c)``, modulo 2^32 ns
+   * - ``E(c)``, c of 4 or more
+     - ``A(c - 4)``
+   * - ``E(c)``, c below 4
+     - c reset increments, so ``E(0)`` is zero
+
+``A`` therefore takes a new increment in the same step as the time, in the third cycle after the write of ``TIME_INC_NS`` or ``TIME_INC_FRAC``, and ``E`` takes it four cycles later. Sets and adjustments change neither.
+
+The ingress elapsed stamp of a frame received on port p is ``E(t)`` of the cycle t in which its start character is on ``gmii_rxd``, plus ``RX_TS_OFFSET`` of port p added to the nanoseconds modulo 2^32 (the fraction is unchanged). It is the cycle of the ingress timestamp. A host frame carries ``E`` of the cycle in which its first word after the prefix is accepted, without an offset.
+
+For example, a one-step Sync whose start character is received when the time is 1,000,000 ns, and whose start character leaves 2,000 ns of elapsed count later, has elapsed counts 2,000 ns apart at its two start characters (ignoring the port offsets and the 2.56 ns steps of the count). An adjustment of -500 ns while it is queued moves the time of its egress start by -500 ns, but the counts stay 2,000 ns apart, so its residence is 2,000 ns and not 1,500 ns.
+
 25GMII receive
 ==============
 

@@ -30,7 +30,11 @@ Each network port has one port block, ``nt_port``. It holds an express and a pre
    * - ``nt_mac_pkg``
      - line words, pacing record and limits shared by the MACs
    * - ``nt_time_base``
-     - the PTP time of every cycle
+     - the PTP time and the elapsed count of every cycle, computed a cycle ahead
+   * - ``nt_time_copy``
+     - one consumer's registered copy of the time interface
+   * - ``nt_elapsed_offset``
+     - elapsed count plus the receive offset, two cycles late
 
 Cycle t below is the cycle in which a character is on ``gmii_rxd`` or ``gmii_txd``.
 
@@ -146,7 +150,22 @@ The time is held as 48 bits of seconds, 32 bits of nanoseconds and a 32-bit frac
 
 Each step forms the sum of the nanoseconds, the whole increment, the fraction carry and the adjustment in one three-input add, and in parallel the same sum less 10^9, less 2 * 10^9 and plus 10^9. The signs of these pick the nanoseconds, and with them one of the seconds plus 2, plus 1, minus 1 or unchanged, each formed in parallel from the seconds register. There is no add across the seconds and nanoseconds in one path.
 
-A set in cycle c makes the time of cycle c + 1 equal to the value set, with the fraction cleared. An adjustment in cycle c adds its signed value to the step into cycle c + 1. ``ctl.now`` and ``time_out.now`` are the registers themselves, zero in the first cycle after reset. The adjustment must lie within plus or minus (10^9 - 1) ns, as the register reference states, and a set value should have its nanoseconds below 10^9. A value of 10^9 or more is shown for one cycle and folded into the seconds in the next step.
+A set in cycle c makes the time of cycle c + 1 equal to the value set, with the fraction cleared. An adjustment in cycle c adds its signed value to the step into cycle c + 1. ``ctl.now`` is the time register itself, zero in the first cycle after reset. The adjustment must lie within plus or minus (10^9 - 1) ns, as the register reference states, and a set value should have its nanoseconds below 10^9. A value of 10^9 or more is shown for one cycle and folded into the seconds in the next step.
+
+Elapsed count
+-------------
+
+The elapsed count of the interface reference is a 64-bit accumulator (32 bits of nanoseconds, 32 of fraction) that adds ``ctl.inc_ns`` and ``ctl.inc_frac`` in every cycle and has no other input. It holds ``A(c + 1)`` in cycle c, one cycle ahead of ``elapsed_ahead``, because the value of ``ctl`` in cycle c is the increment of the time's step from c + 1 to c + 2. A shift register of four stages, 48 bits each, delays its upper 48 bits to ``E(c + 1)``. The accumulator and the stages reset to five, four, three, two and one reset increments, so that ``E(0)`` is zero and ``A(0)`` is four increments. The count has no wrap logic: the nanoseconds roll over at 2^32.
+
+Distribution
+------------
+
+Every value on ``nt_time_if`` is a register in the consumer's own copy. The time base computes the values of the next cycle (``time_next``, a ``time_view_t``): the next time from the step logic above, ``jump`` from the set and adjust pulses, ``step_ns`` from ``ctl.inc_ns`` and the carry of the fraction sum (zero after a set), and the two counts from the accumulator and the last delay stage. ``nt_time_copy`` registers ``time_next`` and drives one ``nt_time_if``. The top level places one copy in each port, in the host port, in the classification pipeline and in the egress block, and the time base's own ``time_out`` is a further copy. A consumer therefore starts every time path at a register with a small fan-out, and sees in each cycle exactly the values that it saw when the interface was driven by the time registers directly. The copies carry the ``keep`` attribute, because synthesis would otherwise join equal registers again.
+
+Timestamp offsets
+-----------------
+
+``nt_ts_offset`` adds a port's 32-bit signed offset to the time in two stages. Cycle t + 1 holds the 35-bit sum of the nanoseconds and the offset and the seconds of cycle t. Cycle t + 2 holds the normalized result: the sum less k * 10^9 for the k of -3 to 3 that brings it into range, and the seconds plus k. ``nt_elapsed_offset`` adds the receive offset to the nanoseconds of the elapsed count modulo 2^32 with the same timing, so the receive MACs take the time stamp and the elapsed stamp of the start character's cycle together in cycle t + 2. The host port takes ``elapsed`` of the cycle in which it takes ``now`` for a frame.
 
 Latencies
 =========
@@ -172,6 +191,10 @@ Latencies
      - 1
    * - ``ctl`` increment to the step that uses it
      - 1
+   * - ``ctl`` increment to the step of ``elapsed_ahead`` that uses it, and of ``elapsed``
+     - 1 and 5
+   * - start character on ``gmii_rxd`` to elapsed stamp taken by the receive MAC
+     - 2
 
 MAC merge
 =========
