@@ -153,7 +153,12 @@ module nt_port
       .stamp_time(tx_stamp_time)
   );
 
-  assign rx_stamp_elapsed = time_in.elapsed;
+  nt_elapsed_offset u_rx_elapsed_offset (
+      .clk          (clk),
+      .elapsed      (time_in.elapsed),
+      .offset       (cfg.rx_ts_offset),
+      .stamp_elapsed(rx_stamp_elapsed)
+  );
 
   // receive
   nt_mm_rx u_mm_rx (

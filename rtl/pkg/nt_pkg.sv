@@ -80,6 +80,18 @@ package nt_pkg;
   // cycles from a transmit MAC's start decision to its start character on the line
   localparam int ELAPSED_LEAD = 4;
 
+  // time increment at reset, 2.56 ns, in units of 2^-32 ns
+  localparam logic [39:0] TIME_INC_RESET_UNITS = 40'h2_8F5C_28F6;
+
+  // what a consumer of the time sees in one cycle
+  typedef struct packed {
+    ptp_time_t  now;
+    logic       jump;
+    logic [8:0] step_ns;
+    elapsed_t   elapsed;
+    elapsed_t   elapsed_ahead;
+  } time_view_t;
+
   typedef enum logic [2:0] {
     RX_OK        = 3'd0,
     RX_FCS       = 3'd1,

@@ -1,31 +1,39 @@
 module nt_time_base
   import nt_pkg::*;
 (
-    input logic                 clk,
-    input logic                 rst_n,
-          nt_time_ctl_if.server ctl,
-          nt_time_if.source     time_out
+    input  logic                 clk,
+    input  logic                 rst_n,
+           nt_time_ctl_if.server ctl,
+           nt_time_if.source     time_out,
+    output time_view_t           time_next
 );
 
   localparam int SUM_W = 35;
   localparam logic signed [SUM_W-1:0] NS_PER_SEC = SUM_W'(1_000_000_000);
   localparam logic [7:0] RESET_INC_NS = 8'd2;
   localparam logic [31:0] RESET_INC_FRAC = 32'h8F5C_28F6;
+  localparam int ELAPSED_UNITS_W = 64;
+  localparam int ELAPSED_W = $bits(elapsed_t);
+  localparam int ELAPSED_DROP_W = ELAPSED_UNITS_W - ELAPSED_W;
 
-  logic        [     47:0] seconds;
-  logic        [     31:0] nanoseconds;
-  logic        [      7:0] inc_ns;
-  logic        [     31:0] frac_ahead;
-  logic                    frac_carry;
-  logic        [     32:0] frac_sum;
+  logic        [               47:0] seconds;
+  logic        [               31:0] nanoseconds;
+  logic        [                7:0] inc_ns;
+  logic        [               31:0] frac_ahead;
+  logic                              frac_carry;
+  logic        [               32:0] frac_sum;
 
-  logic signed [SUM_W-1:0] adjust_term;
-  logic signed [SUM_W-1:0] ns_sum;
-  logic signed [SUM_W-1:0] ns_minus_one;
-  logic signed [SUM_W-1:0] ns_minus_two;
-  logic        [     31:0] ns_plus_one;
-  logic        [     47:0] next_seconds;
-  logic        [     31:0] next_nanoseconds;
+  logic signed [          SUM_W-1:0] adjust_term;
+  logic signed [          SUM_W-1:0] ns_sum;
+  logic signed [          SUM_W-1:0] ns_minus_one;
+  logic signed [          SUM_W-1:0] ns_minus_two;
+  logic        [               31:0] ns_plus_one;
+  logic        [               47:0] next_seconds;
+  logic        [               31:0] next_nanoseconds;
+  ptp_time_t                         next_time;
+
+  logic        [ELAPSED_UNITS_W-1:0] elapsed_units;
+  elapsed_t    [   ELAPSED_LEAD-1:0] elapsed_delay;
 
   // The fraction runs one step ahead, so the carry into the nanoseconds of the step from cycle c
   // to c + 1 is a register at the start of cycle c. The increment is registered for the same
@@ -74,33 +82,49 @@ module nt_time_base
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      time_out.jump <= 1'b0;
-    end else begin
-      time_out.jump <= ctl.set || ctl.adjust;
-    end
-  end
+  assign next_time = ctl.set ? ctl.set_value : '{sec: next_seconds, ns: next_nanoseconds};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       seconds <= '0;
       nanoseconds <= '0;
-    end else if (ctl.set) begin
-      seconds <= ctl.set_value.sec;
-      nanoseconds <= ctl.set_value.ns;
     end else begin
-      seconds <= next_seconds;
-      nanoseconds <= next_nanoseconds;
+      seconds <= next_time.sec;
+      nanoseconds <= next_time.ns;
     end
   end
 
   assign ctl.now.sec = seconds;
-  assign ctl.now.ns = nanoseconds;
-  assign time_out.now.sec = seconds;
-  assign time_out.now.ns = nanoseconds;
-  assign time_out.elapsed = '0;
-  assign time_out.elapsed_ahead = '0;
-  assign time_out.step_ns = {1'b0, inc_ns} + {8'd0, frac_carry};
+  assign ctl.now.ns  = nanoseconds;
+
+  // elapsed count, one cycle ahead of elapsed_ahead and then delayed to elapsed
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      elapsed_units <= ELAPSED_UNITS_W'(TIME_INC_RESET_UNITS) * ELAPSED_UNITS_W'(ELAPSED_LEAD + 1);
+      for (int stage = 0; stage < ELAPSED_LEAD; stage++) begin
+        elapsed_delay[stage] <= elapsed_t'((ELAPSED_UNITS_W'(TIME_INC_RESET_UNITS)
+            * ELAPSED_UNITS_W'(ELAPSED_LEAD - stage)) >> ELAPSED_DROP_W);
+      end
+    end else begin
+      elapsed_units <= elapsed_units + ELAPSED_UNITS_W'({ctl.inc_ns, ctl.inc_frac});
+      elapsed_delay <= {
+        elapsed_delay[ELAPSED_LEAD-2:0], elapsed_units[ELAPSED_UNITS_W-1-:ELAPSED_W]
+      };
+    end
+  end
+
+  // values of the next cycle, registered by every consumer's copy
+  assign time_next.now = next_time;
+  assign time_next.jump = ctl.set || ctl.adjust;
+  assign time_next.step_ns = {1'b0, ctl.inc_ns} + {8'd0, frac_sum[32] && !ctl.set};
+  assign time_next.elapsed = elapsed_delay[ELAPSED_LEAD-1];
+  assign time_next.elapsed_ahead = elapsed_units[ELAPSED_UNITS_W-1-:ELAPSED_W];
+
+  nt_time_copy u_copy (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .time_next(time_next),
+      .time_out (time_out)
+  );
 
 endmodule

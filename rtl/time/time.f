@@ -1,1 +1,2 @@
+rtl/time/nt_time_copy.sv
 rtl/time/nt_time_base.sv

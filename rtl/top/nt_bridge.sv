@@ -89,7 +89,10 @@ module nt_bridge
   logic         stats_clear_done;
 
   nt_time_if time_now ();
+  nt_time_if host_time ();
+  nt_time_if egress_time ();
   nt_time_ctl_if time_ctl ();
+  time_view_t time_next;
   nt_axil_if #(.ADDR_W(AXIL_ADDR_W)) axil ();
   nt_tbl_cmd_if tbl_cmd ();
   nt_cnt_rd_if cnt_rd ();
@@ -200,10 +203,26 @@ module nt_bridge
   );
 
   nt_time_base u_time_base (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .ctl     (time_ctl.server),
-      .time_out(time_now.source)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .ctl      (time_ctl.server),
+      .time_out (time_now.source),
+      .time_next(time_next)
+  );
+
+  // registered copies of the time near their consumers
+  nt_time_copy u_host_time (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .time_next(time_next),
+      .time_out (host_time.source)
+  );
+
+  nt_time_copy u_egress_time (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .time_next(time_next),
+      .time_out (egress_time.source)
   );
 
   // MAC merge registers, 0x100 a port
@@ -242,6 +261,14 @@ module nt_bridge
   // ports
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     nt_reg_bus_if port_mm_bus ();
+    nt_time_if port_time ();
+
+    nt_time_copy u_time_copy (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .time_next(time_next),
+        .time_out (port_time.source)
+    );
 
     assign port_mm_bus.wr_valid = mm_bus.wr_valid && mm_bus.wr_addr[11:8] == 4'(p);
     assign port_mm_bus.wr_addr = {4'd0, mm_bus.wr_addr[7:0]};
@@ -265,7 +292,7 @@ module nt_bridge
         .gmii_rxc   (gmii_rxc[p]),
         .gmii_txd   (gmii_txd[p]),
         .gmii_txc   (gmii_txc[p]),
-        .time_in    (time_now.sink),
+        .time_in    (port_time.sink),
         .cfg        (cfg.port[p]),
         .rx_express (rx_channel[2*p].source),
         .rx_preempt (rx_channel[2*p+1].source),
@@ -315,7 +342,7 @@ module nt_bridge
       .m_axis_tdata (m_axis_tdata),
       .m_axis_tkeep (m_axis_tkeep),
       .m_axis_tlast (m_axis_tlast),
-      .time_in      (time_now.sink),
+      .time_in      (host_time.sink),
       .cfg          (cfg.port[HOST_PORT]),
       .rx           (rx_channel[HOST_CHANNEL].source),
       .tx           (tx_channel[HOST_CHANNEL].sink),
@@ -405,7 +432,7 @@ module nt_bridge
       .clk       (clk),
       .rst_n     (rst_n),
       .cfg       (cfg),
-      .time_in   (time_now.sink),
+      .time_in   (egress_time.sink),
       .enq       (enq.sink),
       .desc_avail(desc_avail),
       .bank_rd   (bank_rd.client),
