@@ -14,12 +14,15 @@ module tb_nt_time_base;
 
   nt_time_ctl_if ctl ();
   nt_time_if time_now ();
+  time_view_t time_next;
+  time_view_t last_next;
 
   nt_time_base dut (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .ctl     (ctl.server),
-      .time_out(time_now.source)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .ctl      (ctl.server),
+      .time_out (time_now.source),
+      .time_next(time_next)
   );
 
   // exact model: time in units of 2^-32 ns, seconds modulo 2^48
@@ -35,7 +38,26 @@ module tb_nt_time_base;
   ptp_time_t          trim_start;
   ptp_time_t          trim_end;
 
+  // elapsed count model: A of this cycle, E of this cycle, and the increments E still has to take
+  logic        [63:0] model_ahead;
+  logic        [63:0] model_elapsed;
+  logic        [39:0] model_inc_delay [ELAPSED_LEAD];
+  logic               model_jump;
+  elapsed_t           ahead_history   [ELAPSED_LEAD];
+  int unsigned        elapsed_checks;
+  int unsigned        lead_checks;
+  int unsigned        step_checks;
+  ptp_time_t          sync_in_time;
+  elapsed_t           sync_in_elapsed;
+
   localparam int TRIM_START_CYCLE = 210_000;
+  // a frame waits 782 cycles (2,000 ns) from cycle SYNC_IN, and the time is adjusted by -500 ns
+  // while it waits
+  localparam int SYNC_SET_CYCLE = 4000;
+  localparam int SYNC_IN_CYCLE = SYNC_SET_CYCLE + 2;
+  localparam int SYNC_ADJUST_CYCLE = SYNC_IN_CYCLE + 400;
+  localparam int SYNC_OUT_CYCLE = SYNC_IN_CYCLE + 782;
+  localparam logic [39:0] RESET_INC_UNITS = {RESET_INC_NS, RESET_INC_FRAC};
   localparam int TRIM_CYCLES = NUM_CYCLES - 1 - TRIM_START_CYCLE;
 
   localparam wide_t SEC_UNITS = wide_t'(NS_PER_SEC) << 32;
@@ -122,6 +144,12 @@ module tb_nt_time_base;
       end else if (cycle == 3004) begin
         ctl.adjust <= 1'b1;
         ctl.adjust_ns <= -32'sd999_999_999;
+      end else if (cycle == SYNC_SET_CYCLE) begin
+        ctl.set <= 1'b1;
+        ctl.set_value <= '{sec: 48'd0, ns: 32'd1_000_000};
+      end else if (cycle == SYNC_ADJUST_CYCLE) begin
+        ctl.adjust <= 1'b1;
+        ctl.adjust_ns <= -32'sd500;
       end else if (cycle > 5000 && cycle < 200_000) begin
         unique case ($urandom_range(
             0, 99
@@ -164,6 +192,12 @@ module tb_nt_time_base;
       model_time <= '0;
       model_inc_ns <= RESET_INC_NS;
       model_inc_frac <= RESET_INC_FRAC;
+      model_ahead <= 64'(RESET_INC_UNITS) * ELAPSED_LEAD;
+      model_elapsed <= '0;
+      model_jump <= 1'b0;
+      for (int stage = 0; stage < ELAPSED_LEAD; stage++) begin
+        model_inc_delay[stage] <= RESET_INC_UNITS;
+      end
     end else begin
       ptp_time_t expected;
       expected = model_now(model_time);
@@ -175,6 +209,72 @@ module tb_nt_time_base;
                  time_now.now.ns, expected.sec, expected.ns);
         end
       end
+
+      // elapsed count and its lead, the step and the jump flag
+      if (time_now.elapsed !== model_elapsed[63:16] || time_now.elapsed_ahead !== model_ahead[63:16])
+      begin
+        errors <= errors + 1;
+        if (errors < 10) begin
+          $error("cycle %0d: elapsed %h ahead %h, expected %h ahead %h", cycle, time_now.elapsed,
+                 time_now.elapsed_ahead, model_elapsed[63:16], model_ahead[63:16]);
+        end
+      end
+      elapsed_checks <= elapsed_checks + 1;
+      if (cycle >= ELAPSED_LEAD) begin
+        if (time_now.elapsed !== ahead_history[ELAPSED_LEAD-1]) begin
+          errors <= errors + 1;
+          $error("cycle %0d: elapsed %h differs from elapsed_ahead four cycles earlier %h", cycle,
+                 time_now.elapsed, ahead_history[ELAPSED_LEAD-1]);
+        end
+        lead_checks <= lead_checks + 1;
+      end
+      for (int stage = ELAPSED_LEAD - 1; stage > 0; stage--) begin
+        ahead_history[stage] <= ahead_history[stage-1];
+      end
+      ahead_history[0] <= time_now.elapsed_ahead;
+      begin
+        logic [32:0] frac_sum;
+        frac_sum = {1'b0, model_time[31:0]} + {1'b0, model_inc_frac};
+        if (time_now.step_ns !== {1'b0, model_inc_ns} + 9'(frac_sum[32]) ||
+            time_now.jump !== model_jump) begin
+          errors <= errors + 1;
+          if (errors < 10) begin
+            $error("cycle %0d: step %0d jump %b, expected step %0d jump %b", cycle,
+                   time_now.step_ns, time_now.jump, {1'b0, model_inc_ns} + 9'(frac_sum[32]),
+                   model_jump);
+          end
+        end
+        step_checks <= step_checks + 1;
+      end
+
+      // every copy shows the values the time base gave for its cycle
+      if (cycle > 0 && {time_now.now, time_now.jump, time_now.step_ns, time_now.elapsed,
+                        time_now.elapsed_ahead} !== last_next) begin
+        errors <= errors + 1;
+        $error("cycle %0d: copy differs from the time base's values for the cycle", cycle);
+      end
+      last_next <= time_next;
+
+      // a frame held across an adjustment keeps its elapsed residence
+      if (cycle == SYNC_IN_CYCLE) begin
+        sync_in_time <= time_now.now;
+        sync_in_elapsed <= time_now.elapsed;
+      end
+      if (cycle == SYNC_OUT_CYCLE) begin
+        longint time_gap;
+        longint elapsed_gap;
+        time_gap = longint'(time_now.now.ns) - longint'(sync_in_time.ns);
+        elapsed_gap = longint'(32'(time_now.elapsed.ns - sync_in_elapsed.ns));
+        $display("held frame: time from %0d ns to %0d ns (%0d ns), elapsed %0d ns",
+                 sync_in_time.ns, time_now.now.ns, time_gap, elapsed_gap);
+        if (sync_in_time.ns != 32'd1_000_000 || elapsed_gap < 2000 || elapsed_gap > 2003 ||
+            time_gap - elapsed_gap < -501 || time_gap - elapsed_gap > -499) begin
+          errors <= errors + 1;
+          $error("held frame: elapsed residence %0d ns, time difference %0d ns", elapsed_gap,
+                 time_gap);
+        end
+      end
+
       if (time_now.now.sec == last_seconds + 48'd1) carries <= carries + 1;
       if (time_now.now.sec == last_seconds - 48'd1) borrows <= borrows + 1;
       last_seconds <= time_now.now.sec;
@@ -184,6 +284,15 @@ module tb_nt_time_base;
       // the increment in ctl is used from the next step on
       model_inc_ns   <= ctl.inc_ns;
       model_inc_frac <= ctl.inc_frac;
+      model_jump     <= ctl.set || ctl.adjust;
+
+      // the elapsed count takes every step's increment, set or not, and E four cycles after A
+      model_ahead    <= model_ahead + 64'({model_inc_ns, model_inc_frac});
+      model_elapsed  <= model_elapsed + 64'(model_inc_delay[ELAPSED_LEAD-1]);
+      for (int stage = ELAPSED_LEAD - 1; stage > 0; stage--) begin
+        model_inc_delay[stage] <= model_inc_delay[stage-1];
+      end
+      model_inc_delay[0] <= {model_inc_ns, model_inc_frac};
       if (ctl.set) begin
         model_time <= units_of(ctl.set_value);
       end else begin
@@ -204,6 +313,9 @@ module tb_nt_time_base;
     checks = 0;
     carries = 0;
     borrows = 0;
+    elapsed_checks = 0;
+    lead_checks = 0;
+    step_checks = 0;
     last_seconds = '0;
     repeat (WATCHDOG_CYCLES) @(posedge clk);
     $fatal(1, "watchdog: time base test did not finish");
@@ -229,7 +341,11 @@ module tb_nt_time_base;
     end
     $display("time base: %0d checks, %0d seconds carries, %0d borrows, %0d errors", checks,
              carries, borrows, errors);
-    if (errors != 0 || checks < NUM_CYCLES - 1 || carries == 0 || borrows == 0) begin
+    $display("elapsed count: %0d checks against the model, %0d against elapsed_ahead, %0d steps",
+             elapsed_checks, lead_checks, step_checks);
+    if (errors != 0 || checks < NUM_CYCLES - 1 || carries == 0 || borrows == 0 ||
+        elapsed_checks < NUM_CYCLES - 1 || lead_checks < NUM_CYCLES - 1 - ELAPSED_LEAD ||
+        step_checks < NUM_CYCLES - 1) begin
       $fatal(1, "time base test failed");
     end
     $display("PASS tb_nt_time_base");
