@@ -135,6 +135,17 @@ module tb_nt_port;
 
   assign time_now.now = time_at(cycle);
 
+  // the elapsed count steps by an odd amount, so it wraps every 4,096 cycles
+  function automatic elapsed_t elapsed_at(input longint at_cycle);
+    elapsed_t value;
+    value.ns   = 32'(at_cycle * 1_048_573);
+    value.frac = 16'(at_cycle * 40_503);
+    return value;
+  endfunction
+
+  assign time_now.elapsed = elapsed_at(cycle);
+  assign time_now.elapsed_ahead = elapsed_at(cycle + longint'(ELAPSED_LEAD));
+
   function automatic ptp_time_t stamp_of(input longint at_cycle, input logic [31:0] offset);
     ptp_time_t base;
     ptp_time_t value;
@@ -428,7 +439,10 @@ module tb_nt_port;
   bytes_t      rx_data;
   longint      rx_sop_cycle;
   ptp_time_t   rx_sop_ts;
+  elapsed_t    rx_sop_elapsed;
   int unsigned rx_frames_seen;
+  int unsigned rx_elapsed_low;
+  int unsigned rx_elapsed_high;
   longint      line_start_cycles[$];
   longint      line_end_cycles  [$];
 
@@ -440,6 +454,7 @@ module tb_nt_port;
           rx_data = {};
           rx_sop_cycle = cycle;
           rx_sop_ts = rx_express.ts;
+          rx_sop_elapsed = rx_express.elapsed;
         end
         for (int lane = 0; lane < 8; lane++) begin
           if (rx_express.keep[lane]) rx_data.push_back(rx_express.data[8*lane+:8]);
@@ -454,6 +469,7 @@ module tb_nt_port;
     longint eop_expected;
     longint frame_start;
     ptp_time_t ts_expected;
+    elapsed_t elapsed_expected;
     rx_frames_seen++;
     if (rx_expected.size() == 0) begin
       fail("unexpected receive frame");
@@ -510,6 +526,18 @@ module tb_nt_port;
            ts_expected.ns
            ));
     end
+    elapsed_expected = elapsed_at(frame_start);
+    elapsed_expected.ns = elapsed_expected.ns + cfg.rx_ts_offset;
+    if (rx_sop_elapsed !== elapsed_expected) begin
+      fail($sformatf(
+           "frame %0d: ingress elapsed %h, expected %h",
+           expected.id,
+           rx_sop_elapsed,
+           elapsed_expected
+           ));
+    end
+    if (cfg.rx_ts_offset[31:30] == 2'b10) rx_elapsed_low++;
+    if (cfg.rx_ts_offset[31:30] == 2'b01) rx_elapsed_high++;
   endfunction
 
   // transmit sources
@@ -1331,6 +1359,9 @@ module tb_nt_port;
     if (line_lane_starts[0] == 0 || line_lane_starts[1] == 0) fail("a start lane was never used");
     $display("%0d receive frames, %0d sent frames, %0d cut frames, %0d errors", rx_frames_seen,
              line_frames, line_errors, errors);
+    $display("elapsed stamps with an offset near the negative end %0d, near the positive end %0d",
+             rx_elapsed_low, rx_elapsed_high);
+    if (rx_elapsed_low == 0 || rx_elapsed_high == 0) fail("an offset range end was never used");
     if (errors != 0) $fatal(1, "tb_nt_port failed");
     $display("PASS tb_nt_port");
     $finish;
