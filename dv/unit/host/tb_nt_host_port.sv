@@ -75,6 +75,8 @@ module tb_nt_host_port;
   // a distinct time for every cycle
   assign time_now.now.sec = 48'(cycle) * 48'd3 + 48'h1_0000_0000;
   assign time_now.now.ns  = cycle ^ 32'h5A5A_0000;
+  assign time_now.elapsed = '{ns: cycle * 32'd7 + 32'h1234_0000, frac: 16'(cycle) ^ 16'hA5A5};
+  assign time_now.elapsed_ahead = '0;
 
   task automatic fail(input string text);
     num_errors++;
@@ -160,6 +162,7 @@ module tb_nt_host_port;
     logic        eop;
     rx_status_t  status;
     ptp_time_t   ts;
+    elapsed_t    elapsed;
     host_hdr_t   host;
   } rx_beat_t;
 
@@ -176,6 +179,7 @@ module tb_nt_host_port;
   logic model_first;
   host_hdr_t model_host;
   ptp_time_t model_ts;
+  elapsed_t model_elapsed;
   rx_beat_t model_held;
 
   int expect_rx_frames;
@@ -191,6 +195,7 @@ module tb_nt_host_port;
     beat.sop = model_first;
     beat.eop = word.last;
     beat.ts = model_ts;
+    beat.elapsed = model_elapsed;
     beat.host = model_host;
     beat.status = '0;
     case (model_state)
@@ -213,6 +218,8 @@ module tb_nt_host_port;
         if (model_first) begin
           model_ts  = time_now.now;
           beat.ts   = model_ts;
+          model_elapsed = time_now.elapsed;
+          beat.elapsed = model_elapsed;
           beat.host = model_host;
         end
         model_bytes += $countones(word.keep);
@@ -377,6 +384,8 @@ module tb_nt_host_port;
           if (rx.sop && (rx.ts != want.ts || rx.host != want.host))
             fail($sformatf(
                  "receive ts/host %h/%h, expected %h/%h", rx.ts, rx.host, want.ts, want.host));
+          if (rx.sop && rx.elapsed != want.elapsed)
+            fail($sformatf("receive elapsed %h, expected %h", rx.elapsed, want.elapsed));
           if (rx.eop && rx.status != want.status)
             fail($sformatf("receive status %h, expected %h", rx.status, want.status));
         end
