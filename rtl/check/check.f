@@ -49,3 +49,5 @@ rtl/check/nt_mm_bind.sv
 rtl/check/nt_stream_gate_check.sv
 rtl/check/nt_stream_filter_check.sv
 rtl/check/nt_filter_gate_bind.sv
+rtl/check/nt_time_check.sv
+rtl/check/nt_time_bind.sv

@@ -17,6 +17,8 @@ module tb_nt_time_base;
   time_view_t time_next;
   time_view_t last_next;
 
+  nt_time_bind binds ();
+
   nt_time_base dut (
       .clk      (clk),
       .rst_n    (rst_n),
