@@ -107,4 +107,4 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - A one-step Sync is queued when software applies a time offset. A residence taken as the difference of two PTP timestamps then includes the offset, so its correction is wrong by that amount.
      - high
      - Residence is measured on an elapsed count that runs at the trimmed rate and that sets and adjustments never change. The receive MACs and the host port stamp each frame with it, and the frame carries the stamp to the transmit path.
-     - ``time_base`` (the elapsed count against an exact model in every cycle, under random sets, adjustments and increments); ``ts_offset`` and ``mac_port`` (receive elapsed stamps with offsets near both ends of the signed range); the top-level correction test is not yet written
+     - ``time_base`` (the elapsed count against an exact model in every cycle, under random sets, adjustments and increments); ``ts_offset`` and ``mac_port`` (receive elapsed stamps with offsets near both ends of the signed range); ``top_tc_s4`` (a Sync received at 1,000,000 ns and held 800 cycles behind long frames with an increment of 2.5 ns, an adjustment of -500 ns while it waits, three pairs of port offsets: the correction grows by 2,000 ns plus ``TX_TS_OFFSET`` less ``RX_TS_OFFSET``)
