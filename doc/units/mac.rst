@@ -167,6 +167,11 @@ Timestamp offsets
 
 ``nt_ts_offset`` adds a port's 32-bit signed offset to the time in two stages. Cycle t + 1 holds the 35-bit sum of the nanoseconds and the offset and the seconds of cycle t. Cycle t + 2 holds the normalized result. The sum less k * 10^9 and the seconds plus k are formed in parallel for every k from -3 to 3, and the largest k whose remainder is not negative picks the pair, so the seconds add is not behind a compare. ``nt_elapsed_offset`` adds the receive offset to the nanoseconds of the elapsed count modulo 2^32 with the same timing, so the receive MACs take the time stamp and the elapsed stamp of the start character's cycle together in cycle t + 2. The host port takes ``elapsed`` of the cycle in which it takes ``now`` for a frame.
 
+Tests
+-----
+
+The time base test also compares the step, the jump flag, the elapsed count and its lead in every cycle with its exact model, and ``elapsed`` with ``elapsed_ahead`` of four cycles before. A frame held 782 cycles from the time 1,000,000 ns across an adjustment of -500 ns must keep an elapsed residence of 2,000 to 2,003 ns while the time moves 500 ns less. ``make test-ts_offset`` checks 20,000 time stamps on both sides of every seconds boundary that an offset can reach, and as many elapsed stamps, about a quarter of them wrapping, and the port test checks the elapsed stamp of every received frame, on an elapsed count that wraps every 4,096 cycles, with receive offsets near both ends of the signed range. ``nt_time_check`` is bound to every copy of the time. It asserts that the time moves by the announced step between changes and that ``elapsed`` is ``elapsed_ahead`` of four cycles before.
+
 Latencies
 =========
 
@@ -265,7 +270,7 @@ Checks
 
 Bound checkers (``nt_mac_rx_check``, ``nt_mac_tx_check``, ``nt_mac_port_check``) assert the stream rules on both streams (marks only with ``valid``, no beat outside a frame, ``keep`` full inside a frame and contiguous on the eop beat, a waiting beat held stable), the eop latency and its cause, the start within 4 cycles of the ``sop`` beat, that the two transmit MACs are never busy or on the line together, that the port's counter sources never meet, and idle on the line during reset.
 
-The unit tests are ``make test-mac_port``, ``make test-ts_offset`` and ``make test-time_base``. The port test checks every FCS against zlib's CRC-32, receives every FCS-inclusive length from 64 to 2,048 bytes in both start lanes with random gaps of 5 to 24 bytes, every error kind and their precedence, runts down to an empty frame, oversize cuts, the shortest and a long gap, and the first start after initialization. It sends every length from 1 to 2,044 bytes back to back through a loopback into the receiver, checks the gap bounds and the average of exactly 12 bytes, both sources, underruns and error beats, disabled ports, link fault entry and exit in mid-frame with the exact timing, reset in mid-frame, and every timestamp and elapsed stamp with offsets near both ends of the signed range, on an elapsed count that wraps every 4,096 cycles. It offers the sop of 400 frames of 60 to 459 bytes 1 to 5 cycles after the previous eop is taken, so a sop arrives in every cycle of the gap. A sop offered within 2 cycles is there by the earliest start and must keep a gap of 9 to 15 bytes; a later one must be taken in the cycle after it is offered. The offset test checks 20,000 time stamps on both sides of every seconds boundary that an offset can reach, and as many elapsed stamps, about a quarter of them wrapping. The time base test compares the time, the step, the jump flag, the elapsed count and its lead in every cycle of 400,000 with an exact integer model under random sets, adjustments and increments, and ``elapsed`` with ``elapsed_ahead`` four cycles before. It checks the nominal rate over 189,999 cycles to within 1 ns, and a frame held 782 cycles from the time 1,000,000 ns across an adjustment of -500 ns, whose elapsed residence must stay at 2,000 to 2,003 ns while the time moves 500 ns less. ``nt_time_check`` is bound to every time copy and asserts that the time moves by the announced step between changes and that ``elapsed`` is ``elapsed_ahead`` of four cycles before.
+The unit tests are ``make test-mac_port`` and ``make test-time_base``. The port test checks every FCS against zlib's CRC-32, receives every FCS-inclusive length from 64 to 2,048 bytes in both start lanes with random gaps of 5 to 24 bytes, every error kind and their precedence, runts down to an empty frame, oversize cuts, the shortest and a long gap, and the first start after initialization. It sends every length from 1 to 2,044 bytes back to back through a loopback into the receiver, checks the gap bounds and the average of exactly 12 bytes, both sources, underruns and error beats, disabled ports, link fault entry and exit in mid-frame with the exact timing, reset in mid-frame, and every timestamp with offsets near both ends of the signed range. It offers the sop of 400 frames of 60 to 459 bytes 1 to 5 cycles after the previous eop is taken, so a sop arrives in every cycle of the gap. A sop offered within 2 cycles is there by the earliest start and must keep a gap of 9 to 15 bytes; a later one must be taken in the cycle after it is offered. The time base test compares every cycle of 400,000 with an exact integer model under random sets, adjustments and increments, and checks the nominal rate over 189,999 cycles to within 1 ns.
 
 ``nt_mm_tx_check`` is bound to every port. It asserts that nothing preemptable starts or resumes while an express frame is waiting or being sent, that no frame or continuation starts while a hold is active, that verify and respond mPackets start only between frames, and that the verify status leaves ``SUCCEEDED`` and ``FAILED`` only for ``DISABLED`` or ``INITIAL``. ``nt_mm_rx_check`` is bound to both receive MACs. It asserts the eop beat one cycle after a frame end that is not a fragment end, no eop beat after a fragment end, a drop only of an open frame or a misaligned fragment, continuations only into an open frame, and no new frame's ``sop`` while a frame is open.
 

@@ -43,11 +43,11 @@ rtl/check/nt_mac_rx_check.sv
 rtl/check/nt_mac_tx_check.sv
 rtl/check/nt_mac_port_check.sv
 rtl/check/nt_mac_bind.sv
+rtl/check/nt_time_check.sv
+rtl/check/nt_time_bind.sv
 rtl/check/nt_mm_tx_check.sv
 rtl/check/nt_mm_rx_check.sv
 rtl/check/nt_mm_bind.sv
 rtl/check/nt_stream_gate_check.sv
 rtl/check/nt_stream_filter_check.sv
 rtl/check/nt_filter_gate_bind.sv
-rtl/check/nt_time_check.sv
-rtl/check/nt_time_bind.sv
