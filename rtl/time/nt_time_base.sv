@@ -10,8 +10,8 @@ module nt_time_base
 
   localparam int SUM_W = 35;
   localparam logic signed [SUM_W-1:0] NS_PER_SEC = SUM_W'(1_000_000_000);
-  localparam logic [7:0] RESET_INC_NS = 8'd2;
-  localparam logic [31:0] RESET_INC_FRAC = 32'h8F5C_28F6;
+  localparam logic [7:0] RESET_INC_NS = TIME_INC_RESET_UNITS[39:32];
+  localparam logic [31:0] RESET_INC_FRAC = TIME_INC_RESET_UNITS[31:0];
   localparam int ELAPSED_UNITS_W = 64;
   localparam int ELAPSED_W = $bits(elapsed_t);
   localparam int ELAPSED_DROP_W = ELAPSED_UNITS_W - ELAPSED_W;
