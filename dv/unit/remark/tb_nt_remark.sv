@@ -52,6 +52,7 @@ module tb_nt_remark;
       .frame_length   (LEN_W'(FRAME_WORDS * 8)),
       .frame_src_port ('0),
       .frame_ts       ('0),
+      .frame_elapsed  ('0),
       .frame_edit     (frame_edit),
       .start_ok       (1'b1),
       .word_index     (word_index),
