@@ -226,6 +226,7 @@ module nt_egress
             .rst_n          (rst_n),
             .now            (time_in.now),
             .step           (time_in.step_ns),
+            .step_next      (time_in.step_ns_next),
             .jump           (time_in.jump),
             .admin          (gate_admin[q]),
             .config_change  (config_change[q]),

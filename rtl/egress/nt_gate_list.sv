@@ -9,6 +9,7 @@ module nt_gate_list
     input  logic                          rst_n,
     input  ptp_time_t                     now,
     input  logic        [     STEP_W-1:0] step,
+    input  logic        [     STEP_W-1:0] step_next,
     input  logic                          jump,
     input  gate_admin_t                   admin,
     input  logic                          config_change,
@@ -67,7 +68,7 @@ module nt_gate_list
   list_head_t                     pend_head;
   logic                           pass_done;
   logic                           swap_known;
-  logic signed  [     TIME_W-1:0] swap_left;
+  logic signed  [     TIME_W-1:0] swap_step;
 
   // install pass
   logic                           pass_active;
@@ -83,18 +84,18 @@ module nt_gate_list
   // runner
   logic         [    INDEX_W-1:0] index;
   gate_entry_t                    current;
-  logic signed  [     TIME_W-1:0] entry_left;
+  logic signed  [     TIME_W-1:0] entry_step;
   logic                           entry_hold;
-  logic signed  [     TIME_W-1:0] cycle_left;
+  logic signed  [     TIME_W-1:0] cycle_step;
   logic                           cycle_hold;
   gate_entry_t                    next_entry;
   gate_runs_t                     next_runs;
   logic                           fetch;
   logic         [    INDEX_W-1:0] fetch_index;
   logic                           hold_state;
-  class_times_t                   run_close;
-  class_times_t                   cycle_close;
-  class_times_t                   swap_close;
+  class_times_t                   run_close_step;
+  class_times_t                   cycle_close_step;
+  class_times_t                   swap_close_step;
 
   // cycle start engine
   logic                           engine_start;
@@ -103,8 +104,8 @@ module nt_gate_list
   logic signed  [     TIME_W-1:0] engine_left;
 
   // RAM ports
-  gate_entry_t                    entry_read      [2];
-  gate_runs_t                     runs_read       [2];
+  gate_entry_t                    entry_read       [2];
+  gate_runs_t                     runs_read        [2];
   gate_entry_t                    oper_entry_read;
   gate_runs_t                     oper_runs_read;
 
@@ -249,19 +250,14 @@ module nt_gate_list
   // a set or adjustment of the time places the pending swap again, or the running list
   assign engine_start = config_change || (jump && (pend_state != PEND_NONE || installed));
 
-  // next state of the runner
-  logic signed [TIME_W-1:0] entry_step;
-  logic signed [TIME_W-1:0] cycle_step;
-  logic signed [TIME_W-1:0] swap_step;
-  logic                     fire;
-  logic                     cycle_end;
-  logic                     entry_end;
-  logic                     extend;
-  logic                     last_next;
+  // Times left are kept less the step of their cycle, which is known a cycle ahead, so no
+  // subtract of the step sits in front of the compares and the close times.
+  logic fire;
+  logic cycle_end;
+  logic entry_end;
+  logic extend;
+  logic last_next;
 
-  assign entry_step = entry_left - TIME_W'(step);
-  assign cycle_step = cycle_left - TIME_W'(step);
-  assign swap_step = swap_left - TIME_W'(step);
   assign fire = pend_state == PEND_ARMED && swap_step <= 0;
   assign cycle_end = installed && !cycle_hold && cycle_step <= 0;
   assign entry_end = installed && !entry_hold && entry_step <= 0;
@@ -288,11 +284,9 @@ module nt_gate_list
     start_list = 1'b0;
     start_head = oper_head;
     start_offset = cycle_step;
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      run_close_next[c]   = time_step(run_close[c], step);
-      cycle_close_next[c] = time_step(cycle_close[c], step);
-      swap_close_next[c]  = time_step(swap_close[c], step);
-    end
+    run_close_next = run_close_step;
+    cycle_close_next = cycle_close_step;
+    swap_close_next = swap_close_step;
 
     if (fire) begin
       installed_next = 1'b1;
@@ -356,6 +350,26 @@ module nt_gate_list
     end
   end
 
+  // times left in the next cycle, before its step
+  logic signed [TIME_W-1:0] entry_left_next;
+  logic signed [TIME_W-1:0] cycle_left_next;
+  logic signed [TIME_W-1:0] swap_left_next;
+
+  always_comb begin
+    entry_left_next = entry_step;
+    cycle_left_next = cycle_step;
+    if (start_list) begin
+      entry_left_next = start_offset + TIME_W'(start_head.entry.interval);
+      cycle_left_next = start_offset + TIME_W'(fire ? pend.cycle_time : oper.cycle_time);
+    end else if (take_entry) begin
+      entry_left_next = entry_step + TIME_W'(next_entry.interval);
+    end
+    swap_left_next = swap_step;
+    if (!fire && !engine_start && engine_done) begin
+      swap_left_next = engine_left - TIME_W'(step);
+    end
+  end
+
   // runner and outputs
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -375,31 +389,31 @@ module nt_gate_list
       index <= '0;
       current <= '0;
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        run_close[c] <= TIME_NEVER;
-        cycle_close[c] <= TIME_NEVER;
-        swap_close[c] <= TIME_NEVER;
+        run_close_step[c] <= TIME_NEVER;
+        cycle_close_step[c] <= TIME_NEVER;
+        swap_close_step[c] <= TIME_NEVER;
         close[c] <= TIME_NEVER;
       end
     end else begin
       installed <= installed_next;
-      current <= current_next;
-      run_close <= run_close_next;
-      cycle_close <= cycle_close_next;
-      swap_close <= swap_close_next;
+      current   <= current_next;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        run_close_step[c]   <= time_step(run_close_next[c], step_next);
+        cycle_close_step[c] <= time_step(cycle_close_next[c], step_next);
+        swap_close_step[c]  <= time_step(swap_close_next[c], step_next);
+      end
       close <= close_next;
       running <= running_next;
       gate_open <= running_next ? current_next.states : '1;
       swap <= fire && !pend_self;
       fetch <= 1'b0;
 
-      entry_left <= entry_step;
-      cycle_left <= cycle_step;
-      swap_left <= swap_step;
+      entry_step <= entry_left_next - TIME_W'(step_next);
+      cycle_step <= cycle_left_next - TIME_W'(step_next);
+      swap_step <= swap_left_next - TIME_W'(step_next);
 
       if (start_list) begin
         index <= '0;
-        entry_left <= start_offset + TIME_W'(start_head.entry.interval);
-        cycle_left <= start_offset + TIME_W'(fire ? pend.cycle_time : oper.cycle_time);
         entry_hold <= (fire ? pend.length : oper.length) == LENGTH_W'(1);
         cycle_hold <= 1'b0;
         fetch <= (fire ? pend.length : oper.length) != LENGTH_W'(1);
@@ -409,7 +423,6 @@ module nt_gate_list
         entry_hold <= 1'b1;
       end else if (take_entry) begin
         index <= index + 1'b1;
-        entry_left <= entry_step + TIME_W'(next_entry.interval);
         entry_hold <= last_next;
         fetch <= !last_next;
         fetch_index <= index + INDEX_W'(2);
@@ -439,7 +452,6 @@ module nt_gate_list
       end else begin
         if (engine_done) begin
           swap_known <= 1'b1;
-          swap_left  <= engine_left - TIME_W'(step);
         end
         if (pend_state == PEND_WAIT && swap_known && pass_done) begin
           pend_state <= PEND_ARMED;

@@ -30,6 +30,7 @@ module nt_time_copy
   assign time_out.now = view.now;
   assign time_out.jump = view.jump;
   assign time_out.step_ns = view.step_ns;
+  assign time_out.step_ns_next = time_next.step_ns;
   assign time_out.elapsed = view.elapsed;
   assign time_out.elapsed_ahead = view.elapsed_ahead;
 

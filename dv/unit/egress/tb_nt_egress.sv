@@ -1149,6 +1149,7 @@ module tb_nt_egress;
     enq.desc = '0;
     time_now.now = '0;
     time_now.step_ns = 9'd3;
+    time_now.step_ns_next = 9'd3;
     time_now.jump = 1'b0;
     configure(1'b0);
     reset_memory();

@@ -135,6 +135,7 @@ module tb_nt_sched;
   assign time_now.now.sec = 48'(tau / NS_PER_SEC);
   assign time_now.now.ns = 32'(tau % NS_PER_SEC);
   assign time_now.step_ns = step;
+  assign time_now.step_ns_next = 9'd2 + 9'(({1'b0, frac} + 33'h0_8F5C_28F6) >> 32);
   assign time_now.jump = jump;
 
   // buffer model: cells chained per bank, data unchecked here
