@@ -26,7 +26,7 @@ Targets not met
    * - Target
      - State
    * - Clock at the slow corner
-     - ``make synth`` estimates the layout of the default build at 2,689 ps against 2,560 ps (1,922,413 cells, 380,743 registers). The latest path runs from the time step of the egress block's copy of the time (``u_egress_time``) through a gate list's close-time logic to its ``close`` register (``u_egress.g_dest[1].g_used.g_gates.u_gates.close``). Two attempts were made on the time paths. Every consumer now has its own registered copy of the time, with the step registered a cycle ahead, and the timestamp offset tries every seconds carry in parallel; this took the path into the offset adders off the list and the step path from 2,855 ps to 2,689 ps. The gate list alone spends about 2,400 ps between its ``step`` input and ``close``, so the rest has to come from that logic, for example by taking the step a cycle earlier. The synthesis before the offset change came to 2,663 ps, with the latest path from ``s_axil_awaddr`` into a gate list's entry RAM. Earlier, the stream table hash missed by 5,850 ps as a 320-step chain and is now a flat exclusive-or network of precomputed columns, and before the per-stream units and the scheduler were merged the estimate was 2,574 ps, with the latest path in the egress bank read arbitration.
+     - ``make synth`` estimates the layout of the default build at 2,644 ps against 2,560 ps (1,913,851 cells, 380,743 registers). The latest path runs inside the credit-based shaper of an egress port, from ``u_egress.g_dest[7].g_used.g_gates.u_cbs.credit[170]`` to ``credit[201]``. The time paths were worked in three steps. Every consumer got its own registered copy of the time with the step registered a cycle ahead, which took the path into the timestamp offset adders off the list and the step path from 2,855 ps to 2,663 ps (the latest path of that run went from ``s_axil_awaddr`` into a gate list's entry RAM). The timestamp offset then tried every seconds carry in parallel, in a run of 2,689 ps whose latest path went from the egress copy's step through a gate list's close logic. Finally the gate lists keep their countdowns and close times less the step of their cycle, taking the next cycle's step from the time interface, so the step no longer precedes the compares; the close path now has 1 ps to spare in the layout estimate. Earlier, the stream table hash missed by 5,850 ps as a 320-step chain and is now a flat exclusive-or network of precomputed columns, and before the per-stream units and the scheduler were merged the estimate was 2,574 ps, with the latest path in the egress bank read arbitration.
    * - Express latency with busy banks
      - Seven egress ports sending long frames, started one cycle apart, can take the first-cell bank of an express frame for the idle eighth port in seven consecutive cycles, so that frame can leave 51 cycles after its last byte against 48. No top-level test makes this case yet.
 

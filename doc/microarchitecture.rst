@@ -100,7 +100,7 @@ Time
 
 ``nt_time_if.now`` is the PTP time of the current cycle. A ``set`` or ``adjust`` pulse on ``nt_time_ctl_if`` in cycle c is seen in ``now`` from cycle c + 1.
 
-``elapsed`` is the elapsed count of the current cycle and ``elapsed_ahead`` the count of the cycle ``ELAPSED_LEAD`` (4) cycles later, exactly, so a transmit MAC can read at its start decision the count of its start character. Every consumer gets its own ``nt_time_if``, driven by a register copy (``nt_time_copy``) of the values that the time base computes a cycle ahead.
+``elapsed`` is the elapsed count of the current cycle and ``elapsed_ahead`` the count of the cycle ``ELAPSED_LEAD`` (4) cycles later, exactly, so a transmit MAC can read at its start decision the count of its start character. Every consumer gets its own ``nt_time_if``, driven by a register copy (``nt_time_copy``) of the values that the time base computes a cycle ahead. ``step_ns_next`` is ``step_ns`` of the next cycle, taken from those values before the copy.
 
 Protocol rules from the models
 ==============================

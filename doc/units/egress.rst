@@ -70,7 +70,7 @@ Gate control lists
 
 ``nt_gate_list`` keeps each port's two lists in two banks, each a pair of RAMs behind ``nt_ram_1r1w``: the entries (states, operation, interval, 40 bits) and the runs (for every class, the open time from the entry's start to the first later entry that closes it, 32 bits a class). One bank is the oper list and the other the admin list, and a swap only flips the bank bit. Register writes go to the admin bank's entry RAM. The runner reads the oper bank, the install pass the admin bank, so the two never share a read port.
 
-The schedule is followed by countdowns rather than by compares with the PTP time. ``entry_left``, ``cycle_left`` and ``swap_left`` hold the nanoseconds from the current cycle's time to the end of the entry, the end of the cycle and the swap. Each cycle they fall by ``step_ns`` of the time interface, the nanoseconds to the next cycle's time, so the test for a change in the next cycle is a sign test of a 34-bit difference. A countdown that passes zero is reloaded with the overshoot plus the next interval, so no rounding builds up and each change lands in the first cycle whose time reaches it. Entries last at least 32 ns (12 cycles), and the entry after the current one is prefetched with its runs two cycles after the current one starts. Entry 0 of the oper list is cached with its first and cycle runs for the cycle restart.
+The schedule is followed by countdowns rather than by compares with the PTP time. ``entry_step``, ``cycle_step`` and ``swap_step`` hold the nanoseconds from the next cycle's time to the end of the entry, the end of the cycle and the swap, which is the time left at the current cycle less its ``step_ns``. The new values are reduced by ``step_ns_next`` of the time interface, the step of the next cycle, as they are registered, so the test for a change in the next cycle is a sign test of a register. The run, cycle and swap close times are kept in the same form. A countdown that passes zero is reloaded with the overshoot plus the next interval, so no rounding builds up and each change lands in the first cycle whose time reaches it. Entries last at least 32 ns (12 cycles), and the entry after the current one is prefetched with its runs two cycles after the current one starts. Entry 0 of the oper list is cached with its first and cycle runs for the cycle restart.
 
 A ``CONFIG_CHANGE`` starts two jobs. The install pass reads the admin entries from the last to the first, one a cycle, and writes each entry's runs from the entry and the runs after it (a run that reaches the list end is infinite, and the cycle close covers it). ``nt_gate_start`` places the swap. It takes the time of the cycle after the acknowledge plus 2,048 ns, subtracts the base time, and when the base time lies ahead uses the difference directly (two seconds or more ahead, it looks again). Otherwise it forms the remainder of the difference by the cycle time bit-serially: 10^9 mod the cycle time over 30 steps, the seconds over 48 steps with that weight, the nanoseconds over 30 steps, each step a doubling, an add and at most two subtractions. It finishes in 112 cycles, less than the 2,048 ns lead less a 1,500-byte frame, so the swap time it gives is always ahead. The swap is armed once both jobs are done.
 
@@ -104,7 +104,7 @@ The runner applies each entry's operation in the cycle the entry takes effect: S
 Timing
 ======
 
-The time compare is a sign test of a countdown that falls by a registered step. The close time is registered from the least of three countdowns, and eligibility compares it with the registered head duration. The start permit compares a duration computed from the registered sop beat's length with the registered close time of its class. The start engine does one add and two subtractions of 33 bits a cycle, and the install pass one 32-bit add a class a cycle. These paths are argued, not measured: the scheduler has passed the synthesis lint of ``make elab`` but has not been synthesized and timed. The longest is expected from ``entry_left`` through the step subtraction, the start or entry selection, the run add and the two minimum compares into the close register.
+The time compare is a sign test of a countdown register. The close time is registered from the least of three countdowns, and eligibility compares it with the registered head duration. The start permit compares a duration computed from the registered sop beat's length with the registered close time of its class. The start engine does one add and two subtractions of 33 bits a cycle, and the install pass one 32-bit add a class a cycle. ``make synth`` times them with the default build. The longest runs from ``swap_step`` through the start selection, the run add and the two minimum compares into the close register, with 1 ps to spare in the layout estimate. ``step_ns_next`` comes from the time base's next values without a register and reaches the close time registers with 16 ps to spare.
 
 Readers
 =======

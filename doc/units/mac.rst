@@ -160,7 +160,7 @@ The elapsed count of the interface reference is a 64-bit accumulator (32 bits of
 Distribution
 ------------
 
-Every value on ``nt_time_if`` is a register in the consumer's own copy. The time base computes the values of the next cycle (``time_next``, a ``time_view_t``): the next time from the step logic above, ``jump`` from the set and adjust pulses, ``step_ns`` from ``ctl.inc_ns`` and the carry of the fraction sum (zero after a set), and the two counts from the accumulator and the last delay stage. ``nt_time_copy`` registers ``time_next`` and drives one ``nt_time_if``. The top level places one copy in each port, one for the host port and one for the egress block, and the classification pipeline takes the time base's own copy (``time_out``). A consumer therefore starts every time path at a register with a small fan-out, and sees in each cycle exactly the values that it saw when the interface was driven by the time registers directly. The copies carry the ``keep`` attribute, because synthesis would otherwise join equal registers again.
+Every value on ``nt_time_if`` is a register in the consumer's own copy. The time base computes the values of the next cycle (``time_next``, a ``time_view_t``): the next time from the step logic above, ``jump`` from the set and adjust pulses, ``step_ns`` from ``ctl.inc_ns`` and the carry of the fraction sum (zero after a set), and the two counts from the accumulator and the last delay stage. ``nt_time_copy`` registers ``time_next`` and drives one ``nt_time_if``. The top level places one copy in each port, one for the host port and one for the egress block, and the classification pipeline takes the time base's own copy (``time_out``). A consumer therefore starts every time path at a register with a small fan-out, and sees in each cycle exactly the values that it saw when the interface was driven by the time registers directly. The copies carry the ``keep`` attribute, because synthesis would otherwise join equal registers again. The one value that is not a register is ``step_ns_next``, the step of the next cycle, which the copy passes on from ``time_next``, because it is known only in the cycle before. The egress gate lists subtract it at the end of their countdown paths.
 
 Timestamp offsets
 -----------------

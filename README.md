@@ -49,7 +49,7 @@ The one-step transparent clock is not built yet. doc/known_issues.rst lists it w
 | Credit-based shaper rate under overload | equal to the idle slope | 0.0000% off over 400,000 cycles in the unit test; 0.000% and -0.001% over about 8,000 cycles at the top level | `make test-sched`, `make test-top_sched_cbs` |
 | Replicated stream across two paths with injected loss | no duplicate, no loss | every sequence number delivered once and in order, with the model's counters | `make test-top_frer` |
 | Wait of a returned cell behind frees | a stated bound (12 cycles) | 11 cycles with frees at full rate | `make test-buffer` |
-| Clock at the slow corner, default build, layout estimate of synthesis | 2,560 ps (390.625 MHz) | 2,689 ps, missed by 129 ps on the time step through an egress gate list's close-time logic (listed in doc/known_issues.rst) | `make synth` |
+| Clock at the slow corner, default build, layout estimate of synthesis | 2,560 ps (390.625 MHz) | 2,644 ps, missed by 84 ps in the credit of an egress credit-based shaper (listed in doc/known_issues.rst) | `make synth` |
 
 ## Documents
 
