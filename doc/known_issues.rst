@@ -24,7 +24,7 @@ Targets not met
    * - Target
      - State
    * - Clock at the slow corner
-     - ``make synth`` estimates the layout of the default build at 2,855 ps against 2,560 ps (1,895,777 cells, 373,543 registers). Two attempts were made on the integrated design: the first missed by 5,850 ps on the stream table hash, written as a 320-step chain, which is now a flat exclusive-or network of precomputed columns; the second misses by 295 ps on the path from the time base's fraction carry through the time step to the egress gate lists' close-time registers, and by 66 ps on the time distribution into the timestamp offset adders. Both would close by distributing a registered copy of the time from a time base that runs a cycle ahead. Before the per-stream units and the scheduler were merged the estimate was 2,574 ps, with the latest path in the egress bank read arbitration.
+     - ``make synth`` estimates the layout of the default build at 2,644 ps against 2,560 ps (1,913,851 cells, 380,743 registers). The latest path runs inside the credit-based shaper of an egress port, from ``u_egress.g_dest[7].g_used.g_gates.u_cbs.credit[170]`` to ``credit[201]``. The time paths were worked in three steps. Every consumer got its own registered copy of the time with the step registered a cycle ahead, which took the path into the timestamp offset adders off the list and the step path from 2,855 ps to 2,663 ps (the latest path of that run went from ``s_axil_awaddr`` into a gate list's entry RAM). The timestamp offset then tried every seconds carry in parallel, in a run of 2,689 ps whose latest path went from the egress copy's step through a gate list's close logic. Finally the gate lists keep their countdowns and close times less the step of their cycle, taking the next cycle's step from the time interface, so the step no longer precedes the compares; the close path now has 1 ps to spare in the layout estimate. Earlier, the stream table hash missed by 5,850 ps as a 320-step chain and is now a flat exclusive-or network of precomputed columns, and before the per-stream units and the scheduler were merged the estimate was 2,574 ps, with the latest path in the egress bank read arbitration.
 
 Weaknesses
 ==========
