@@ -19,13 +19,29 @@ module nt_sched_cbs
 
   localparam int CHARGE_W = 9;
 
+  function automatic credit_t clamp(input credit_t value, input credit_t low, input credit_t high);
+    if (value > high) begin
+      return high;
+    end else if (value < low) begin
+      return low;
+    end
+    return value;
+  endfunction
+
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
     logic    [CHARGE_W-1:0] charge_bits;
     credit_t                charge;
-    credit_t                accrued;
     credit_t                upper;
     credit_t                lower;
     credit_t                next;
+    credit_t                slope;
+    credit_t                sloped;
+    credit_t                with_slope;
+    credit_t                without_slope;
+    credit_t                emptied;
+    credit_t                with_slope_clamped;
+    credit_t                without_slope_clamped;
+    credit_t                emptied_clamped;
 
     // bits sent by this class in this cycle
     always_comb begin
@@ -42,22 +58,28 @@ module nt_sched_cbs
     assign upper  = signed'(CREDIT_W'(cfg[c].hi_credit) << CREDIT_FRAC);
     assign lower  = -signed'(CREDIT_W'(cfg[c].lo_credit) << CREDIT_FRAC);
 
-    // idle slope while waiting or sending, a positive credit dropped once the class is empty
+    // Idle slope while waiting or sending, a positive credit dropped once the class is empty.
+    // Every outcome is formed and clamped in parallel and the class state picks one, to keep
+    // the compare of the sloped credit out of the add chain.
+    assign slope = signed'(CREDIT_W'(cfg[c].idle_slope));
+    assign sloped = credit[c] + slope;
+    assign with_slope = credit[c] + slope - charge;
+    assign without_slope = credit[c] - charge;
+    assign emptied = -charge;
+
+    assign with_slope_clamped = clamp(with_slope, lower, upper);
+    assign without_slope_clamped = clamp(without_slope, lower, upper);
+    assign emptied_clamped = clamp(emptied, lower, upper);
+
     always_comb begin
-      accrued = credit[c];
-      if (gate_open[c]) begin
-        if (active[c] || credit[c] < 0) begin
-          accrued = credit[c] + signed'(CREDIT_W'(cfg[c].idle_slope));
-        end
-        if (!active[c] && (credit[c] >= 0 || accrued > 0)) begin
-          accrued = '0;
-        end
-      end
-      next = accrued - charge;
-      if (next > upper) begin
-        next = upper;
-      end else if (next < lower) begin
-        next = lower;
+      if (!gate_open[c]) begin
+        next = without_slope_clamped;
+      end else if (active[c]) begin
+        next = with_slope_clamped;
+      end else if (credit[c] < 0 && sloped <= 0) begin
+        next = with_slope_clamped;
+      end else begin
+        next = emptied_clamped;
       end
     end
 
