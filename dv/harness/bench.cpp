@@ -639,6 +639,27 @@ void Bench::drain(uint64_t limit) {
   }
 }
 
+void Bench::settle(uint64_t limit) {
+  uint64_t started = cycle;
+  auto busy = [this]() {
+    if (!traffic_idle()) return true;
+    for (int port = 0; port < NUM_PORTS; port++) {
+      if (monitors[port].in_frame() || mm_receivers[port].in_frame()) return true;
+      for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++)
+        if (!model.expected[port][traffic_class].empty()) return true;
+    }
+    return false;
+  };
+  while (busy()) {
+    tick();
+    if (cycle - started > limit) {
+      error("traffic still outstanding after " + std::to_string(limit) + " cycles");
+      return;
+    }
+  }
+  run(16);
+}
+
 // end of test
 
 void Bench::check_counters() {

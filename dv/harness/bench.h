@@ -100,6 +100,8 @@ class Bench {
   void loop(int from, int to) { loop_from[to] = from; }
   bool traffic_idle() const;
   void drain(uint64_t limit);
+  // until every line is idle and the model expects nothing more, without the quiet time of drain
+  void settle(uint64_t limit);
 
   // end of test
   void check_counters();

@@ -455,32 +455,10 @@ const Delivery *delivery_of(Bench &bench, uint64_t id) {
   return nullptr;
 }
 
-// runs until every expected frame has left and the lines are idle
-void settle(Bench &bench) {
-  uint64_t started = bench.cycle;
-  auto busy = [&bench]() {
-    if (!bench.traffic_idle()) return true;
-    for (int port = 0; port < NUM_PORTS; port++) {
-      if (bench.monitors[port].in_frame() || bench.mm_receivers[port].in_frame()) return true;
-      for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++)
-        if (!bench.model.expected[port][traffic_class].empty()) return true;
-    }
-    return false;
-  };
-  while (busy()) {
-    bench.tick();
-    if (bench.cycle - started > DRAIN_LIMIT) {
-      bench.error("traffic still outstanding after " + std::to_string(DRAIN_LIMIT) + " cycles");
-      return;
-    }
-  }
-  bench.run(16);
-}
-
 // start less enqueue of an express frame on an idle port
 int idle_start(Bench &bench, int from, int to) {
   uint64_t id = bench.send(from, line_frame(priority_frame(from, to, 64, EXPRESS_PCP)));
-  settle(bench);
+  bench.settle(DRAIN_LIMIT);
   const Delivery *delivery = delivery_of(bench, id);
   if (!delivery) return 0;
   return static_cast<int>(delivery->start_cycle - delivery->expected.enqueue_cycle);
@@ -511,7 +489,7 @@ std::vector<DelaySample> sweep_delay(Bench &bench, int preemptable_length, int f
       }
       bench.tick();
     }
-    settle(bench);
+    bench.settle(DRAIN_LIMIT);
     for (int lane = 0; lane < lanes; lane++) {
       const Delivery *fast = delivery_of(bench, express[lane]);
       const Delivery *slow = delivery_of(bench, preemptable[lane]);
@@ -583,7 +561,7 @@ void test_mm_preempt_delay(Bench &bench) {
     std::vector<uint8_t> express = priority_frame(in, out, 64, EXPRESS_PCP);
     size_t before = bench.deliveries.size();
     send_fragmented(bench, in, data, {cut}, {express});
-    settle(bench);
+    bench.settle(DRAIN_LIMIT);
     for (size_t k = before; k < bench.deliveries.size(); k++) {
       const Delivery &delivery = bench.deliveries[k];
       if (delivery.expected.port != out) continue;
@@ -766,7 +744,7 @@ void check_open_start(Bench &bench, int port, int traffic_class, int from) {
     return;
   }
   uint64_t id = bench.send(from, line_frame(priority_frame(from, port, 200, traffic_class)));
-  settle(bench);
+  bench.settle(DRAIN_LIMIT);
   const Delivery *delivery = delivery_of(bench, id);
   if (!delivery) return;
   int64_t after = static_cast<int64_t>(delivery->start_cycle) - static_cast<int64_t>(open_cycle);
@@ -819,7 +797,7 @@ void test_sched_gates(Bench &bench) {
   install(bench, port, base2, 8000,
           {entry(0x0F, 2000), entry(0xF0, 2000), entry(0x80, 1000), entry(0xFF, 3000)});
   random_class_traffic(bench, port, 40, 0xFF);
-  settle(bench);
+  bench.settle(DRAIN_LIMIT);
 
   // a new list while traffic runs: a long class 0 frame is on the line at the swap
   // the swap falls 7 us into a cycle of the running list, where class 0 is open, as it is in the new list
@@ -829,7 +807,7 @@ void test_sched_gates(Bench &bench) {
   // 2,000 bytes take 253 cycles to arrive and start about 35 cycles later, 100 cycles before the swap
   while (bench.cycle + 253 + 35 + 100 < swap_cycle) bench.tick();
   uint64_t spanning = bench.send(2, line_frame(priority_frame(2, port, 2000, 0)));
-  settle(bench);
+  bench.settle(DRAIN_LIMIT);
   const Delivery *across = delivery_of(bench, spanning);
   if (across)
     printf("class 0 frame on the line from cycle %llu to %llu, swap at cycle %llu\n",
@@ -838,7 +816,7 @@ void test_sched_gates(Bench &bench) {
   if (across && !(across->start_cycle < swap_cycle && across->end_cycle > swap_cycle))
     bench.error("no frame on the line at the swap");
   random_class_traffic(bench, port, 20, 0xFF);
-  settle(bench);
+  bench.settle(DRAIN_LIMIT);
   int violations = check_windows(bench, port, first);
   printf("%zu frames checked against the gate windows, %d violations\n", bench.deliveries.size() - first, violations);
 
@@ -861,7 +839,7 @@ void test_sched_gates(Bench &bench) {
   int64_t base5 = round_up(now_ns(bench) + 10 * US, 1 * US);
   install(bench, port, base5, static_cast<uint32_t>(100 * (depth - 1) + 2000), full);
   first = bench.deliveries.size();
-  settle(bench);
+  bench.settle(DRAIN_LIMIT);
   check_windows(bench, port, first);
 
   // a list longer than GCL_DEPTH is refused
@@ -896,7 +874,7 @@ void r1_phase(Bench &bench, bool preemption) {
   while (bench.cycle < send_cycle) bench.tick();
   size_t first = bench.deliveries.size();
   uint64_t id = bench.send(0, line_frame(priority_frame(0, port, length, 3)));
-  settle(bench);
+  bench.settle(DRAIN_LIMIT);
   const Delivery *delivery = delivery_of(bench, id);
   check_windows(bench, port, first);
   if (!delivery) return;
@@ -934,7 +912,7 @@ void test_sched_s3(Bench &bench) {
     bench.send(0, line_frame(priority_frame(0, port, 2000, 6)));
     bench.run(250 + 20);
     bench.send(1, line_frame(priority_frame(1, port, 200, 2)));
-    settle(bench);
+    bench.settle(DRAIN_LIMIT);
   }
   int violations = check_windows(bench, port, first);
   printf("S3: %d frames started or ran in a closed window\n", violations);
@@ -975,7 +953,7 @@ void test_sched_time_jump(Bench &bench) {
       int from = k % 3;
       bench.send(from, line_frame(priority_frame(from, port, 400, k % 3)));
     }
-    settle(bench);
+    bench.settle(DRAIN_LIMIT);
     int class1 = 0;
     for (size_t k = before; k < bench.deliveries.size(); k++) class1 += bench.deliveries[k].expected.traffic_class == 1;
     printf("time set by %+lld s: %zu frames after it, %d of class 1\n", static_cast<long long>(jump / SECOND),
@@ -1052,7 +1030,7 @@ void test_sched_cbs(Bench &bench) {
   // class 5 alone, offered the whole line rate
   for (int k = 0; k < 20; k++) bench.send(0, line_frame(priority_frame(0, port, 1000, 5)));
   check_rate(bench, port, 5, quarter, 16);
-  settle(bench);
+  bench.settle(DRAIN_LIMIT);
   int32_t credit = static_cast<int32_t>(bench.read(reg::sched(port, reg::CREDIT + 4 * 5)));
   printf("class 5 credit after its queue emptied: %d bits\n", credit);
   if (credit > 0) bench.error("class 5 credit positive with its queue empty");
@@ -1085,7 +1063,7 @@ void test_sched_priority(Bench &bench) {
     bench.send(1, line_frame(priority_frame(1, port, 800, 5)));
     bench.send(2, line_frame(priority_frame(2, port, 500, k % 2 ? 2 : 0)));
   }
-  settle(bench);
+  bench.settle(DRAIN_LIMIT);
   check_windows(bench, port, first);
 
   // a frame passes a waiting higher class only while that class is gated or out of credit
@@ -1137,7 +1115,7 @@ void test_sched_hold(Bench &bench) {
   if (static_cast<bool>(gate_status & gate::STATUS_HOLD) != hold_now || static_cast<bool>(status & mm::STATUS_HOLD) != hold_now)
     bench.error("GATE_STATUS " + std::to_string(gate_status) + " and MM_STATUS " + std::to_string(status) +
                 " disagree with the hold of the running entry");
-  settle(bench);
+  bench.settle(DRAIN_LIMIT);
 
   // no fragment of a preemptable frame starts while the hold is in effect
   int held_starts = 0;
@@ -1179,7 +1157,7 @@ void test_sched_overrun(Bench &bench) {
       bench.send(1 + k % 2, line_frame(priority_frame(1 + k % 2, port, 64, 6), 5));
       bench.run(12);
     }
-    settle(bench);
+    bench.settle(DRAIN_LIMIT);
   }
   check_windows(bench, port, first, false);
   uint64_t overruns = predicted_overruns(bench, port, first);
@@ -1240,7 +1218,7 @@ void test_egress_reset(Bench &bench) {
     bench.send(2, line_frame(priority_frame(2, port, 64, 6), 200));
   }
   send_fragmented(bench, 0, priority_frame(0, 1, 500, PREEMPTABLE_PCP), {200});
-  settle(bench);
+  bench.settle(DRAIN_LIMIT);
   check_windows(bench, port, first, false);
   bench.write(reg::sched(port, reg::GATE_CTRL), 0);
   finish_checks(bench);
@@ -1264,7 +1242,7 @@ void test_egress_regression(Bench &bench) {
                     {priority_frame(0, port, 64, EXPRESS_PCP), priority_frame(0, port, 64, 7)});
     bench.send(2, line_frame(priority_frame(2, port, 64, EXPRESS_PCP), 100));
   }
-  settle(bench);
+  bench.settle(DRAIN_LIMIT);
   check_windows(bench, port, first, false);
   bench.write(reg::sched(port, reg::GATE_CTRL), 0);
   finish_checks(bench);

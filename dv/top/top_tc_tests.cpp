@@ -53,28 +53,6 @@ void finish_checks(Bench &bench) {
   bench.check_timestamps();
 }
 
-// until every line is idle and the model expects nothing more, without the long quiet time of a drain
-void settle(Bench &bench) {
-  uint64_t started = bench.cycle;
-  auto busy = [&bench]() {
-    if (!bench.traffic_idle()) return true;
-    for (int port = 0; port < NUM_PORTS; port++) {
-      if (bench.monitors[port].in_frame() || bench.mm_receivers[port].in_frame()) return true;
-      for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++)
-        if (!bench.model.expected[port][traffic_class].empty()) return true;
-    }
-    return false;
-  };
-  while (busy()) {
-    bench.tick();
-    if (bench.cycle - started > DRAIN_LIMIT) {
-      bench.error("traffic still outstanding after " + std::to_string(DRAIN_LIMIT) + " cycles");
-      return;
-    }
-  }
-  bench.run(16);
-}
-
 const Delivery *delivery_of(Bench &bench, uint64_t id) {
   for (auto it = bench.deliveries.rbegin(); it != bench.deliveries.rend(); ++it)
     if (it->expected.id == id) return &*it;
@@ -697,7 +675,7 @@ void test_tc_preempt(Bench &bench) {
     bench.run(static_cast<uint64_t>(35 + delay * 2));
     bench.send(express_from, line_frame(udp_frame(station_mac(out), station_mac(express_from, 4), 60,
                                                   next_payload_id++, {VlanTag{TPID_CTAG, EXPRESS_PCP, 0, 1}})));
-    settle(bench);
+    bench.settle(DRAIN_LIMIT);
     if (!delivery_of(bench, id)) bench.error("preempted Sync " + std::to_string(id) + " was not delivered");
     cut_frames += continuations(bench.mm_receivers[out]) > before;
     const auto &log = bench.mm_receivers[out].log;
