@@ -314,7 +314,7 @@ The buffer holds 65,536 cells of 32 bytes. A frame takes ``ceil(length / 32)`` c
 * the class queue with the copy stays within ``CLASS_MIN_CELLS`` and the pool with the frame stays within 65,536 minus ``HEADROOM_CELLS``, or
 * the class queue stays within ``CLASS_MAX_CELLS``, the port's queues within ``PORT_MAX_CELLS``, and the pool within both ``POOL_CELLS`` and 65,536 minus ``HEADROOM_CELLS``.
 
-The class and port counts hold the cells of every copy queued there and fall when that port's reader has read or discarded the copy. The pool holds the cells of every enqueued frame once, whatever its number of copies, and falls as each cell is freed. A copy that is refused counts in ``DROP_ADMISSION`` of the ingress port, once a frame. A frame with no admitted copy is dropped. A frame that finds no free cell while it is received, or whose channel cannot hold more pending cells, is dropped and counted in ``DROP_NO_BUFFER``. ``HEADROOM_CELLS`` keeps cells for frames being received or awaiting their verdict and for uneven use of the banks; its reset value covers both builds.
+The class and port counts hold the cells of every copy queued there and fall when that port's reader has read or discarded the copy. The pool holds the cells of every enqueued frame once, whatever its number of copies, and falls as each cell is freed. A copy that is refused counts in ``DROP_ADMISSION`` of the ingress port, once a frame. A frame with no admitted copy is dropped. A frame that finds no free cell while it is received, or whose channel cannot hold more pending cells, is dropped and counted in ``DROP_NO_BUFFER``. ``HEADROOM_CELLS`` keeps cells for frames being received or awaiting their verdict and for uneven use of the banks. Its reset value covers the uneven use that the buffer tests reach in both builds, but no value covers every traffic pattern, because one bank can run out of cells while the others still hold free ones. A frame that meets an empty bank is then dropped and counted in ``DROP_NO_BUFFER`` like any frame that finds no cell.
 
 Egress scheduling
 =================

@@ -2,7 +2,7 @@
 Known issues
 ============
 
-Each entry is a feature not yet built, a target not yet met, a failing test, or a weakness found by a test, a protocol model or by reasoning, with its reason. A failing test is also listed in ``dv/known_failures.txt``. One registered test fails at present, ``buffer_stripe`` (Bank imbalance).
+Each entry is a feature not yet built, a target not yet met, a failing test, or a weakness found by a test, a protocol model or by reasoning, with its reason. A failing test is also listed in ``dv/known_failures.txt``. Two registered tests fail at present: ``buffer_stripe`` (Bank imbalance) and ``egress`` at its default seed under the default simulator (Transmit gap after a short last cell).
 
 Features not built
 ==================
@@ -24,7 +24,7 @@ Targets not met
    * - Target
      - State
    * - Clock at the slow corner
-     - ``make synth`` estimates the layout of the default build at 2,644 ps against 2,560 ps (1,913,851 cells, 380,743 registers). The latest path runs inside the credit-based shaper of an egress port, from ``u_egress.g_dest[7].g_used.g_gates.u_cbs.credit[170]`` to ``credit[201]``. The time paths were worked in three steps. Every consumer got its own registered copy of the time with the step registered a cycle ahead, which took the path into the timestamp offset adders off the list and the step path from 2,855 ps to 2,663 ps (the latest path of that run went from ``s_axil_awaddr`` into a gate list's entry RAM). The timestamp offset then tried every seconds carry in parallel, in a run of 2,689 ps whose latest path went from the egress copy's step through a gate list's close logic. Finally the gate lists keep their countdowns and close times less the step of their cycle, taking the next cycle's step from the time interface, so the step no longer precedes the compares; the close path now has 1 ps to spare in the layout estimate. Earlier, the stream table hash missed by 5,850 ps as a 320-step chain and is now a flat exclusive-or network of precomputed columns, and before the per-stream units and the scheduler were merged the estimate was 2,574 ps, with the latest path in the egress bank read arbitration.
+     - ``make synth`` estimates the layout of the default build at 2,625 ps against 2,560 ps (1,992,556 cells, 393,728 registers), a miss of 65 ps. The latest path runs from the management port's write address (``s_axil_awaddr``, with the 1,000 ps input delay of the constraints) through the register bus and the scheduler's ``CONFIG_CHANGE`` decode into a gate list's ``swap_close_step`` register. Registering the unit register bus in the register file would take it off, but it moves every register write by a cycle and was not tried. Earlier attempts, in order: the stream table hash written as a 320-step chain (8,410 ps), made a flat exclusive-or network; the time step into the gate lists and the time into the timestamp offset adders (2,855 ps), closed by a registered copy of the time for every consumer with the step a cycle ahead and parallel seconds carries (2,663 and 2,689 ps); the gate list close logic, closed by keeping its countdowns and close times less the coming step (2,644 ps); the credit-based shaper's credit loop, closed by forming and clamping every outcome in parallel (this run). In the estimate's list of this run the transparent clock stage's paths (the residence add, the start into the egress ``ready``, the corrected data into the MAC) keep 4 to 16 ps of slack, and no bank read arbitration path is listed.
 
 Weaknesses
 ==========

@@ -36,7 +36,9 @@ doc/known_issues.rst lists every known weakness.
 | Line rate, 64 to 2,000 bytes, all eight ports | no loss, no underrun, gaps of 12 bytes on average | no loss, no underrun; 1,777 gaps averaging 11.93 bytes, none outside 9 to 15 | `make test-top_line_rate` |
 | Line rate, random mix | as above | no loss, no underrun; 1,115 gaps averaging 11.98 bytes | `make test-top_line_rate` |
 | Express 64-byte latency, idle egress | at most 48 cycles from the last byte in | 34 cycles alone, 34 to 41 with eight frames ending in one cycle | `make test-top_latency` |
-| Express 64-byte latency to an idle port, seven other egress ports starting long frames | at most 48 cycles from the last byte | worst 42 over 128 trials; frames on idle ports start up to 17 cycles after their enqueue, over the 15 cycles of egress scheduling (listed in doc/known_issues.rst) | `make test-top_express_busy_banks` |
+| Express 64-byte latency to an idle port, seven other egress ports starting long frames on one bank (design review E1) | at most 48 cycles from the last byte | worst 41 cycles over 128 trials, every frame 12 cycles from enqueue to start | `make test-top_express_busy_banks` |
+| One-step correction fields, every event message over Ethernet, IPv4 and IPv6 with 0 to 2 tags, rate trim, time set and adjusted while frames wait | equal to the model, decoded by tshark | every corrected frame equal to the model byte for byte, every UDP checksum valid by tshark and by an independent sum, every correction read back by tshark | `make test-top_tc`, `make test-top_tc_udp`, `make test-top_tc_preempt` |
+| Residence across a time adjustment (design review S4) | elapsed time, not time of day | Sync held 2,000 ns across a -500 ns adjustment gets 2,000 ns plus the port offsets | `make test-top_tc_s4` |
 | Preemption delay of an express frame, `ADD_FRAG_SIZE` 0, unit test | at most 160 byte times (20 cycles) | 17 cycles at every offset against preemptable frames | `make test-mac_mm` |
 | Preemption delay of an express frame, `ADD_FRAG_SIZE` 0, top level | at most 160 byte times (20 cycles) | worst 13 cycles over every offset against a 127-byte and a 1,000-byte preemptable frame | `make test-top_mm_preempt_delay` |
 | Express 64-byte latency with a preemptable frame cut around it on its ingress port, idle egress | at most 48 cycles from the last byte in | worst 34 cycles over every fragment boundary of a 400-byte frame | `make test-top_mm_preempt_delay` |
@@ -51,7 +53,7 @@ doc/known_issues.rst lists every known weakness.
 | Credit-based shaper rate under overload | equal to the idle slope | 0.0000% off over 400,000 cycles in the unit test; 0.000% and -0.001% over about 8,000 cycles at the top level | `make test-sched`, `make test-top_sched_cbs` |
 | Replicated stream across two paths with injected loss | no duplicate, no loss | every sequence number delivered once and in order, with the model's counters | `make test-top_frer` |
 | Wait of a returned cell behind frees | a stated bound (12 cycles) | 11 cycles with frees at full rate | `make test-buffer` |
-| Clock at the slow corner, default build, layout estimate of synthesis | 2,560 ps (390.625 MHz) | 2,644 ps, missed by 84 ps in the credit of an egress credit-based shaper (listed in doc/known_issues.rst) | `make synth` |
+| Clock at the slow corner, default build, layout estimate of synthesis | 2,560 ps (390.625 MHz) | 2,625 ps, missed by 65 ps on the path from the management write address into a gate list (listed in doc/known_issues.rst) | `make synth` |
 
 ## Documents
 
@@ -73,4 +75,4 @@ The test command is:
 make lint test elab mutants
 ```
 
-`.ci/run` installs the packages it needs (tshark, zlib and scapy) and runs that command: lint and synthesis lint of three builds, 33 unit tests (one a known failure), 47 top-level tests and 47 mutant rows. The longest test, `top_meter_rate`, runs the requirement's 400,000-cycle window and takes several minutes; no run time of the whole is claimed for this version. `make test SIM=verilator` runs the tests under Verilator instead of the default simulator, `make model` runs the protocol models, `make formal` the proofs listed in the test plan (doc/verification.rst, section Formal proofs) and `make synth` the synthesis, all three outside CI. Which tool runs each step, and the tool versions, are in tools/README.rst.
+`.ci/run` installs the packages it needs (tshark, zlib and scapy) and runs that command: lint and synthesis lint of three builds, 36 unit tests (two known failures), 56 top-level tests and 59 mutant rows. The longest test, `top_meter_rate`, runs the requirement's 400,000-cycle window and takes several minutes; no run time of the whole is claimed for this version. `make test SIM=verilator` runs the tests under Verilator instead of the default simulator, `make model` runs the protocol models, `make formal` the proofs listed in the test plan (doc/verification.rst, section Formal proofs) and `make synth` the synthesis, all three outside CI. Which tool runs each step, and the tool versions, are in tools/README.rst.
