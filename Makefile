@@ -53,9 +53,13 @@ elab: $(foreach b,$(BUILDS),elab-$(b))
 elab-%:
 	@$(CHECK) $@ $(call synth_lint,$(TOP),$(PARAMS_$*),$(DESIGN_F))
 
+# the longest tests start first, so the run does not end waiting on one of them
+SLOW_TESTS = top_meter_rate stats_family top_stream_table egress top_line_rate top_random_init regs
+TEST_ORDER = $(filter $(SLOW_TESTS),$(TESTS)) $(filter-out $(SLOW_TESTS),$(TESTS))
+
 test:
 	@TEST_LOG_DIR=$(TEST_BUILD)/test dv/scripts/run_tests $(if $(filter file,$(origin TESTS)),--all) \
-	  $(foreach t,$(TESTS),$(t):$(or $($(t)_TIMEOUT),$(TEST_TIMEOUT)))
+	  $(foreach t,$(TEST_ORDER),$(t):$(or $($(t)_TIMEOUT),$(TEST_TIMEOUT)))
 
 # one proof job a property group, named SBYFILE-TASK
 FORMAL_DIR = dv/formal
