@@ -37,6 +37,8 @@ module nt_tc_patch
   logic                     need_next;
 
   // frame plan, fixed at the start
+  logic                     one_step;
+  logic                     ipv6_bare;
   logic                     correct;
   logic                     zero_checksum;
   logic                     use_trailer;
@@ -210,6 +212,9 @@ module nt_tc_patch
   end
 
   // plan of the frame
+  assign one_step = in.meta.edit.ptp_event && !in.meta.edit.no_edit;
+  assign ipv6_bare = in.meta.edit.ptp_ipv6 && !in.meta.edit.ptp_trailer;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       correct <= 1'b0;
@@ -219,14 +224,11 @@ module nt_tc_patch
     end else begin
       no_update <= 1'b0;
       if (load_sop) begin
-        correct <= in.meta.edit.ptp_event && !in.meta.edit.no_edit
-            && !(in.meta.edit.ptp_ipv6 && !in.meta.edit.ptp_trailer);
-        zero_checksum <= in.meta.edit.ptp_event && !in.meta.edit.no_edit
-            && in.meta.edit.ptp_udp && !in.meta.edit.ptp_ipv6 && !in.meta.edit.ptp_trailer;
-        use_trailer <= in.meta.edit.ptp_event && !in.meta.edit.no_edit
-            && in.meta.edit.ptp_udp && in.meta.edit.ptp_trailer;
-        no_update <= in.meta.edit.ptp_event && !in.meta.edit.no_edit
-            && in.meta.edit.ptp_ipv6 && !in.meta.edit.ptp_trailer;
+        correct <= one_step && !ipv6_bare;
+        zero_checksum <= one_step && in.meta.edit.ptp_udp && !in.meta.edit.ptp_ipv6
+            && !in.meta.edit.ptp_trailer;
+        use_trailer <= one_step && in.meta.edit.ptp_udp && in.meta.edit.ptp_trailer;
+        no_update <= one_step && ipv6_bare;
       end else if (take && hold_eop) begin
         {correct, zero_checksum, use_trailer} <= '0;
       end
