@@ -426,6 +426,7 @@ module nt_classify
   assign admit.req_dest  = s14.dest;
   assign admit.req_class = s14.tclass;
   assign admit.req_cells = s14.desc.frame.cells;
+  assign admit.req_first_bank = s14.desc.frame.first_bank;
 
   nt_pipe_delay #(
       .WIDTH(DECISION_W),
