@@ -309,12 +309,35 @@ The traffic class at egress port q is ``PCP_CLASS[q]`` applied to the frame's pr
 Buffer admission
 ================
 
-The buffer holds 65,536 cells of 32 bytes. A frame takes ``ceil(length / 32)`` cells, the length being the stored length without FCS. A frame is admitted to each destination separately, when its admission request is answered. A copy of a frame of n cells for port q and class c is admitted when port q has a free descriptor (2,048 a port) and either
+The buffer holds 65,536 cells of 32 bytes in ``NUM_BANKS = NUM_PORTS / 2`` banks of ``BANK_CELLS = 65,536 / NUM_BANKS`` cells. A frame takes ``n = ceil(length / 32)`` cells, the length being the stored length without FCS. Cell k of a frame whose first cell is in bank b0 is placed in bank ``(b0 + k) mod NUM_BANKS``, so the frame holds ``n_b = floor(n / NUM_BANKS)`` cells of bank b, plus one more in the ``n mod NUM_BANKS`` banks from b0 on.
 
-* the class queue with the copy stays within ``CLASS_MIN_CELLS`` and the pool with the frame stays within 65,536 minus ``HEADROOM_CELLS``, or
-* the class queue stays within ``CLASS_MAX_CELLS``, the port's queues within ``PORT_MAX_CELLS``, and the pool within both ``POOL_CELLS`` and 65,536 minus ``HEADROOM_CELLS``.
+A frame is admitted to each destination separately, when its admission request is answered. A copy of the frame for port q and class c is admitted when port q has a free descriptor (2,048 a port), every bank b holds ``bank[b] + n_b <= BANK_CELLS - HEADROOM_CELLS / NUM_BANKS`` (the quotient rounded down), the pool holds ``pool + n <= 65,536 - HEADROOM_CELLS``, and either
 
-The class and port counts hold the cells of every copy queued there and fall when that port's reader has read or discarded the copy. The pool holds the cells of every enqueued frame once, whatever its number of copies, and falls as each cell is freed. A copy that is refused counts in ``DROP_ADMISSION`` of the ingress port, once a frame. A frame with no admitted copy is dropped. A frame that finds no free cell while it is received, or whose channel cannot hold more pending cells, is dropped and counted in ``DROP_NO_BUFFER``. ``HEADROOM_CELLS`` keeps cells for frames being received or awaiting their verdict and for uneven use of the banks. Its reset value covers the uneven use that the buffer tests reach in both builds, but no value covers every traffic pattern, because one bank can run out of cells while the others still hold free ones. A frame that meets an empty bank is then dropped and counted in ``DROP_NO_BUFFER`` like any frame that finds no cell.
+* the class queue with the copy stays within ``CLASS_MIN_CELLS``, or
+* the class queue stays within ``CLASS_MAX_CELLS``, the port's queues within ``PORT_MAX_CELLS``, and the pool within ``POOL_CELLS``.
+
+The class and port counts hold the cells of every copy queued there and fall when that port's reader has read or discarded the copy. The pool holds the cells of every enqueued frame once, whatever its number of copies, and falls as each cell is freed. ``bank[b]`` holds the cells of bank b in the pool and falls as each of them is freed, so the pool is the sum of the bank counts. The pool check is implied by the bank checks when ``HEADROOM_CELLS`` is a multiple of ``NUM_BANKS``, and is otherwise stricter by fewer than ``NUM_BANKS`` cells. A copy that is refused counts in ``DROP_ADMISSION`` of the ingress port, once a frame. A frame with no admitted copy is dropped.
+
+A frame that finds no free cell while it is received, or whose channel cannot hold more pending cells, is dropped and counted in ``DROP_NO_BUFFER``. ``HEADROOM_CELLS`` keeps cells of every bank for frames being received or awaiting their verdict. No frame finds a bank without a free cell while ``HEADROOM_CELLS`` is at least the minimum below, whatever the traffic. Below it a bank can run out while frames are received, and a frame that meets an empty bank is dropped and counted in ``DROP_NO_BUFFER``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - ``NUM_BANKS``
+     - ``BANK_CELLS``
+     - Bank limit at reset
+     - Minimum ``HEADROOM_CELLS``
+   * - eight ports
+     - 4
+     - 16,384
+     - 15,360
+     - 3,808
+   * - four ports
+     - 2
+     - 32,768
+     - 30,720
+     - 1,476
 
 Egress scheduling
 =================
@@ -397,7 +420,7 @@ Global registers
      - ``HEADROOM_CELLS``
      - RW
      - 4,096
-     - 16:0 cells kept for frames being received and bank imbalance
+     - 16:0 cells kept for frames being received, split evenly over the banks
 
 Time registers
 --------------
