@@ -180,20 +180,21 @@ module nt_buffer
   nt_buf_admit #(
       .NUM_PORTS(NUM_PORTS)
   ) u_admit (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .cfg         (cfg),
-      .req_valid   (admit.req_valid),
-      .req_dest    (admit.req_dest),
-      .req_class   (admit.req_class),
-      .req_cells   (admit.req_cells),
-      .rsp_valid   (admit.rsp_valid),
-      .rsp_admit   (admit.rsp_admit),
-      .desc_avail  (desc_avail),
-      .credit_valid(credit.valid),
-      .credit_class(credit.tclass),
-      .credit_cells(credit.cells),
-      .free_valid  (free.valid)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg           (cfg),
+      .req_valid     (admit.req_valid),
+      .req_dest      (admit.req_dest),
+      .req_class     (admit.req_class),
+      .req_cells     (admit.req_cells),
+      .req_first_bank(admit.req_first_bank),
+      .rsp_valid     (admit.rsp_valid),
+      .rsp_admit     (admit.rsp_admit),
+      .desc_avail    (desc_avail),
+      .credit_valid  (credit.valid),
+      .credit_class  (credit.tclass),
+      .credit_cells  (credit.cells),
+      .free_valid    (free.valid)
   );
 
   // the free lists start from their never-used counters, so no RAM is cleared and
