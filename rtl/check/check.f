@@ -24,6 +24,7 @@ rtl/check/nt_buf_bank_check.sv
 rtl/check/nt_buf_write_check.sv
 rtl/check/nt_buf_free_check.sv
 rtl/check/nt_buf_admit_check.sv
+rtl/check/nt_buf_headroom_check.sv
 rtl/check/nt_buf_bind.sv
 rtl/check/nt_ingress_capture_check.sv
 rtl/check/nt_ingress_parser_check.sv

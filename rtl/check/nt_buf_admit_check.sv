@@ -2,6 +2,7 @@ module nt_buf_admit_check
   import nt_pkg::*;
 #(
     parameter int NUM_PORTS = 8,
+    localparam int NUM_BANKS = NUM_PORTS / 2,
     localparam int SUM_W = CELL_COUNT_W + 1
 ) (
     input logic                                   clk,
@@ -15,10 +16,13 @@ module nt_buf_admit_check
     input logic       [        FRAME_CELLS_W-1:0] s1_cells,
     input logic       [         CELL_COUNT_W-1:0] pool_count,
     input logic       [$clog2(NUM_PORTS/2+1)-1:0] freed_q,
-    input logic       [         CELL_COUNT_W-1:0] queue_count [MAX_DEST][NUM_CLASSES],
-    input logic       [         CELL_COUNT_W-1:0] port_count  [MAX_DEST],
-    input logic       [         CELL_COUNT_W-1:0] queue_credit[MAX_DEST][NUM_CLASSES],
-    input logic       [         CELL_COUNT_W-1:0] port_credit [MAX_DEST]
+    input logic       [         CELL_COUNT_W-1:0] queue_count  [ MAX_DEST][NUM_CLASSES],
+    input logic       [         CELL_COUNT_W-1:0] port_count   [ MAX_DEST],
+    input logic       [         CELL_COUNT_W-1:0] queue_credit [ MAX_DEST][NUM_CLASSES],
+    input logic       [         CELL_COUNT_W-1:0] port_credit  [ MAX_DEST],
+    input logic       [         CELL_COUNT_W-1:0] bank_count   [NUM_BANKS],
+    input logic       [        FRAME_CELLS_W-1:0] s1_bank_cells[NUM_BANKS],
+    input logic       [            NUM_BANKS-1:0] free_valid_q
 );
 
   // answers two cycles after each request, within the destinations asked
@@ -42,6 +46,19 @@ module nt_buf_admit_check
   logic [MAX_DEST-1:0] port_over_q;
   logic [MAX_DEST-1:0][NUM_CLASSES-1:0] queue_under_q;
   logic [MAX_DEST-1:0][NUM_CLASSES-1:0] queue_over_q;
+  logic [NUM_BANKS-1:0] bank_under_q;
+  logic [NUM_BANKS-1:0] bank_over_q;
+  logic [SUM_W-1:0] bank_sum;
+  logic [SUM_W-1:0] bank_charge;
+
+  always_comb begin
+    bank_sum = '0;
+    bank_charge = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      bank_sum += SUM_W'(bank_count[b]);
+      bank_charge += SUM_W'(s1_bank_cells[b]);
+    end
+  end
 
   assign pool_charge = (s1_valid && s1_admit != '0) ? SUM_W'(s1_cells) : '0;
 
@@ -53,6 +70,8 @@ module nt_buf_admit_check
       port_over_q   <= '0;
       queue_under_q <= '0;
       queue_over_q  <= '0;
+      bank_under_q  <= '0;
+      bank_over_q   <= '0;
     end else begin
       pool_under_q <= SUM_W'(freed_q) > SUM_W'(pool_count) + pool_charge;
       pool_over_q  <= 32'(pool_count) > TOTAL_CELLS;
@@ -65,6 +84,12 @@ module nt_buf_admit_check
           queue_under_q[q][c] <= SUM_W'(queue_credit[q][c]) > SUM_W'(queue_count[q][c]) + charge;
           queue_over_q[q][c]  <= queue_count[q][c] > port_count[q];
         end
+      end
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        logic [SUM_W-1:0] charge;
+        charge = (s1_valid && s1_admit != '0) ? SUM_W'(s1_bank_cells[b]) : '0;
+        bank_under_q[b] <= SUM_W'(free_valid_q[b]) > SUM_W'(bank_count[b]) + charge;
+        bank_over_q[b]  <= 32'(bank_count[b]) > TOTAL_CELLS / NUM_BANKS;
       end
     end
   end
@@ -86,5 +111,18 @@ module nt_buf_admit_check
 
   queue_within_port :
   assert property (@(posedge clk) disable iff (!rst_n) queue_over_q == '0);
+
+  bank_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_under_q == '0);
+
+  bank_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_over_q == '0);
+
+  // the banks split every charge and every free of the pool
+  pool_is_bank_sum :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_sum == SUM_W'(pool_count));
+
+  charge_split :
+  assert property (@(posedge clk) disable iff (!rst_n) s1_valid |-> bank_charge == SUM_W'(s1_cells));
 
 endmodule

@@ -102,21 +102,34 @@ module nt_buf_bind;
   bind nt_buf_admit nt_buf_admit_check #(
       .NUM_PORTS(NUM_PORTS)
   ) admit_check (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .req_valid   (req_valid),
-      .req_dest    (req_dest),
-      .rsp_valid   (rsp_valid),
-      .rsp_admit   (rsp_admit),
-      .s1_valid    (s1_valid),
-      .s1_admit    (s1_admit),
-      .s1_cells    (s1_cells),
-      .pool_count  (pool_count),
-      .freed_q     (freed_q),
-      .queue_count (queue_count),
-      .port_count  (port_count),
-      .queue_credit(queue_credit),
-      .port_credit (port_credit)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .req_valid    (req_valid),
+      .req_dest     (req_dest),
+      .rsp_valid    (rsp_valid),
+      .rsp_admit    (rsp_admit),
+      .s1_valid     (s1_valid),
+      .s1_admit     (s1_admit),
+      .s1_cells     (s1_cells),
+      .pool_count   (pool_count),
+      .freed_q      (freed_q),
+      .queue_count  (queue_count),
+      .port_count   (port_count),
+      .queue_credit (queue_credit),
+      .port_credit  (port_credit),
+      .bank_count   (bank_count),
+      .s1_bank_cells(s1_bank_cells),
+      .free_valid_q (free_valid_q)
+  );
+
+  bind nt_buffer nt_buf_headroom_check #(
+      .NUM_PORTS(NUM_PORTS)
+  ) headroom_check (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .headroom_cells(cfg.headroom_cells),
+      .refill_req    (refill_req),
+      .free_count    (free_count)
   );
 
 endmodule
