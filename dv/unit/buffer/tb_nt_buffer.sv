@@ -23,6 +23,7 @@ module tb_nt_buffer
   localparam int STRIPE_LONG_START = 32000;
   localparam int STRIPE_LONG_CELLS = 60;
   localparam int STRIPE_RUN = 62000;
+  localparam int TIGHT_HEADROOM = 60002;
 
   typedef enum int {
     SCEN_RANDOM,
@@ -90,6 +91,7 @@ module tb_nt_buffer
   int pending_now[NUM_CHANNELS];
   int wait_now[NUM_CHANNELS];
   int pool_now;
+  int bank_now[NUM_BANKS];
   int port_now[MAX_DEST];
   int queue_now[MAX_DEST][NUM_CLASSES];
 
@@ -108,6 +110,9 @@ module tb_nt_buffer
 
   always_comb begin
     pool_now = int'(u_dut.u_admit.pool_count);
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      bank_now[b] = int'(u_dut.u_admit.bank_count[b]);
+    end
     for (int q = 0; q < MAX_DEST; q++) begin
       port_now[q] = int'(u_dut.u_admit.port_count[q]);
       for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -119,6 +124,7 @@ module tb_nt_buffer
   // run settings
   scenario_e scenario;
   bit full_rate_frees;
+  bit tight_banks;
   // a bank that held its read in cycle c sees no free in cycle c + 3, as from the egress block
   logic [NUM_BANKS-1:0] hold_seen[3];
   int run_cycles;
@@ -133,6 +139,7 @@ module tb_nt_buffer
   int frames_enqueued;
   int frames_dropped;
   int copies_refused;
+  int bank_refused;
   int copies_read;
   int conforming_lost;
   int max_imbalance;
@@ -198,9 +205,12 @@ module tb_nt_buffer
   int model_queue[MAX_DEST][NUM_CLASSES];
   int model_port[MAX_DEST];
   int model_pool;
+  int model_bank[NUM_BANKS];
   int late_queue[2][MAX_DEST][NUM_CLASSES];
   int late_port[2][MAX_DEST];
   int late_pool[2];
+  int late_bank[2][NUM_BANKS];
+  bit refused_by_bank[CLASSIFY_LATENCY+1];
 
   // egress: queues of copies per port, one reader per port
   int egress_queue[MAX_DEST][$];
@@ -270,7 +280,6 @@ module tb_nt_buffer
         end else begin
           length = STRIPE_LONG_CELLS * CELL_BYTES;
           dest[3] = 1'b1;
-          conforming = 1'b1;
           gap = line_gap(length);
         end
       end
@@ -458,16 +467,38 @@ module tb_nt_buffer
     end
   endtask
 
-  // admission model
+  // admission model: cell k of a frame goes to bank (first bank + k) mod NUM_BANKS
+  function automatic int bank_cells(int id, int b);
+    int count;
+    count = 0;
+    for (int k = 0; k < frames[id].cells; k++) begin
+      count += (cell_bank(id, k) == b) ? 1 : 0;
+    end
+    return count;
+  endfunction
+
+  function automatic bit banks_within_limit(int id);
+    int bank_limit;
+    bank_limit = BANK_CELLS - int'(cfg.headroom_cells) / NUM_BANKS;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (model_bank[b] + late_bank[0][b] + late_bank[1][b] + bank_cells(id, b) > bank_limit) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
   function automatic port_mask_t predict_admit(int id);
     port_mask_t result;
     int n;
     int pool;
     int total_limit;
+    bit banks_ok;
     result = '0;
     n = frames[id].cells;
     pool = model_pool + late_pool[0] + late_pool[1] + n;
     total_limit = TOTAL_CELLS - int'(cfg.headroom_cells);
+    banks_ok = banks_within_limit(id);
     for (int q = 0; q < MAX_DEST; q++) begin
       int c;
       int queue_total;
@@ -484,7 +515,7 @@ module tb_nt_buffer
       shared_ok = queue_total <= int'(cfg.port[q].class_max_cells[c]) &&
           port_total <= int'(cfg.port[q].port_max_cells) && pool <= int'(cfg.pool_cells) &&
           pool <= total_limit;
-      result[q] = reserved_ok || shared_ok;
+      result[q] = banks_ok && (reserved_ok || shared_ok);
     end
     return result;
   endfunction
@@ -512,6 +543,17 @@ module tb_nt_buffer
         end
         if (admitted != (frames[id].dest & port_mask_t'(present_mask()))) begin
           copies_refused++;
+          if (refused_by_bank[CLASSIFY_LATENCY]) begin
+            bank_refused++;
+            if (bank_refused == 1) begin
+              $display("  first frame refused by a bank limit at cycle %0d: pool %0d", cycle,
+                       pool_now);
+              for (int b = 0; b < NUM_BANKS; b++) begin
+                $display("  bank %0d: %0d cells in the pool, %0d free", b, bank_now[b],
+                         free_count_now[b]);
+              end
+            end
+          end
           if (frames[id].conforming) begin
             conforming_lost++;
             fail($sformatf("frame %0d of a conforming stream refused by admission", id));
@@ -549,6 +591,7 @@ module tb_nt_buffer
       pick_id[s] = pick_id[s-1];
       pick_admit[s] = pick_admit[s-1];
       expect_admit[s] = expect_admit[s-1];
+      refused_by_bank[s] = refused_by_bank[s-1];
     end
 
     // predict the pick of the last cycle, whose answer uses this cycle's descriptors
@@ -558,6 +601,7 @@ module tb_nt_buffer
       id = pick_id[1];
       expected = predict_admit(id) & desc_next;
       expect_admit[1] = expected;
+      refused_by_bank[1] = !banks_within_limit(id);
       for (int q = 0; q < MAX_DEST; q++) begin
         if (expected[q]) begin
           model_queue[q][frames[id].tclass[q]] += frames[id].cells;
@@ -566,6 +610,9 @@ module tb_nt_buffer
       end
       if (expected != '0) begin
         model_pool += frames[id].cells;
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          model_bank[b] += bank_cells(id, b);
+        end
       end
     end
 
@@ -595,6 +642,7 @@ module tb_nt_buffer
           admit.req_class[q] <= frames[id].tclass[q];
         end
         admit.req_cells <= FRAME_CELLS_W'(frames[id].cells);
+        admit.req_first_bank <= frames[id].handle.first_bank;
       end
     end
   endtask
@@ -769,6 +817,10 @@ module tb_nt_buffer
     end
     late_pool[1] = late_pool[0];
     late_pool[0] = 0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      late_bank[1][b] = late_bank[0][b];
+      late_bank[0][b] = 0;
+    end
 
     hold_seen[2] = hold_seen[1];
     hold_seen[1] = hold_seen[0];
@@ -782,6 +834,8 @@ module tb_nt_buffer
         void'(free_queue[b].pop_front());
         model_pool--;
         late_pool[0]++;
+        model_bank[b]--;
+        late_bank[0][b]++;
       end
     end
     for (int r = 0; r < NUM_CHANNELS; r++) begin
@@ -890,6 +944,11 @@ module tb_nt_buffer
       end
       SCEN_RANDOM: begin
         cfg.pool_cells = CELL_COUNT_W'(20000);
+        // the bank limits bind before the pool, whose headroom is not a multiple of the bank count
+        if (tight_banks) begin
+          cfg.pool_cells = CELL_COUNT_W'(61440);
+          cfg.headroom_cells = CELL_COUNT_W'(TIGHT_HEADROOM);
+        end
         cfg.port[2].port_max_cells = CELL_COUNT_W'(1500);
         for (int c = 0; c < NUM_CLASSES; c++) begin
           cfg.port[2].class_min_cells[c] = CELL_COUNT_W'(64);
@@ -933,6 +992,11 @@ module tb_nt_buffer
     model_pool   = 0;
     late_pool[0] = 0;
     late_pool[1] = 0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      model_bank[b]   = 0;
+      late_bank[0][b] = 0;
+      late_bank[1][b] = 0;
+    end
     for (int s = 0; s < 3; s++) begin
       for (int b = 0; b < NUM_BANKS; b++) begin
         inflight_valid[s][b] = 1'b0;
@@ -961,6 +1025,7 @@ module tb_nt_buffer
     admit.req_dest <= '0;
     admit.req_class <= '0;
     admit.req_cells <= '0;
+    admit.req_first_bank <= '0;
     bank_rd.req_valid <= '0;
     bank_rd.req_cell <= '0;
     free.valid <= '0;
@@ -994,6 +1059,11 @@ module tb_nt_buffer
     if (pool_now != 0) begin
       fail($sformatf("pool count %0d after drain", pool_now));
     end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (bank_now[b] != 0) begin
+        fail($sformatf("bank %0d count %0d after drain", b, bank_now[b]));
+      end
+    end
     for (int q = 0; q < MAX_DEST; q++) begin
       if (port_now[q] != 0) begin
         fail($sformatf("port %0d count %0d after drain", q, port_now[q]));
@@ -1023,6 +1093,7 @@ module tb_nt_buffer
     frames_enqueued = 0;
     frames_dropped = 0;
     copies_refused = 0;
+    bank_refused = 0;
     copies_read = 0;
     conforming_lost = 0;
     max_imbalance = 0;
@@ -1057,6 +1128,7 @@ module tb_nt_buffer
       default: scenario = SCEN_RANDOM;
     endcase
     full_rate_frees = name == "frees";
+    tight_banks = name == "banks";
     hold_seen = '{default: '0};
     run_cycles = cycles;
     drain_cycles = (scenario == SCEN_IMBALANCE || scenario == SCEN_FLOOD) ? 80000 : 20000;
@@ -1144,10 +1216,18 @@ module tb_nt_buffer
     if (scenario == SCEN_HOLD && frames_nobuf == 0) begin
       fail("the pending list never filled while verdicts were held");
     end
+    // the long frames meet the bank limit in admission, never an empty bank
+    if (scenario == SCEN_STRIPE && frames_nobuf != 0) begin
+      fail($sformatf("%0d frames found no buffer", frames_nobuf));
+    end
+    if ((scenario == SCEN_STRIPE || tight_banks) && bank_refused == 0) begin
+      fail("no frame was refused by a bank limit");
+    end
     $display("scenario %s, %0d ports: %0d frames, %0d no buffer, %0d enqueued, %0d dropped,", name,
              NUM_PORTS, frames_sent, frames_nobuf, frames_enqueued, frames_dropped);
-    $display("  %0d frames with refused copies, %0d copies read, largest bank imbalance %0d cells",
-             copies_refused, copies_read, max_imbalance);
+    $display("  %0d frames with refused copies (%0d by a bank limit), %0d copies read,",
+             copies_refused, bank_refused, copies_read);
+    $display("  largest bank imbalance %0d cells", max_imbalance);
     $display("  longest cell FIFO wait %0d cycles, %0d verdicts later than %0d cycles after eop",
              max_write_wait, late_verdicts, VERDICT_LIMIT);
     $display("  longest return wait behind frees %0d cycles", longest_return_wait());
@@ -1177,6 +1257,7 @@ module tb_nt_buffer
       run_scenario("flood", 2 * RUN_CYCLES);
       run_scenario("hold", RUN_CYCLES);
       run_scenario("frees", RUN_CYCLES);
+      run_scenario("banks", RUN_CYCLES);
     end
     if (failed_scenarios != 0) begin
       $fatal(1, "FAIL: %0d scenarios", failed_scenarios);

@@ -3,6 +3,7 @@ BUFFER_TB_FILES = -f $(RTL_DIR)/pkg/pkg.f -f $(RTL_DIR)/if/if.f -f $(RTL_DIR)/co
   $(RTL_DIR)/check/nt_buf_check.sv $(RTL_DIR)/check/nt_buf_bank_check.sv \
   $(RTL_DIR)/check/nt_buf_write_check.sv \
   $(RTL_DIR)/check/nt_buf_free_check.sv $(RTL_DIR)/check/nt_buf_admit_check.sv \
+  $(RTL_DIR)/check/nt_buf_headroom_check.sv \
   $(RTL_DIR)/check/nt_buf_bind.sv dv/unit/buffer/tb_nt_buffer.sv
 
 # random traffic with a reset, worst write alignment, bank imbalance, floods
