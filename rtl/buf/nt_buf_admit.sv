@@ -28,20 +28,6 @@ module nt_buf_admit
 
   localparam int SUM_W = CELL_COUNT_W + 1;
   localparam int FREE_COUNT_W = $clog2(NUM_BANKS + 1);
-  localparam int BANK_CELLS = TOTAL_CELLS / NUM_BANKS;
-  localparam int BANK_SHIFT = $clog2(NUM_BANKS);
-  localparam logic [BANK_W-1:0] BANK_MASK = BANK_W'(NUM_BANKS - 1);
-
-  // a frame's cells in one bank
-  function automatic logic [FRAME_CELLS_W-1:0] bank_share(input logic [FRAME_CELLS_W-1:0] cells,
-                                                          input logic [BANK_W-1:0] first_bank,
-                                                          input logic [BANK_W-1:0] bank);
-    logic [BANK_W-1:0] offset;
-    logic [BANK_W-1:0] remainder;
-    offset = (bank - first_bank) & BANK_MASK;
-    remainder = BANK_W'(cells) & BANK_MASK;
-    return (cells >> BANK_SHIFT) + FRAME_CELLS_W'(offset < remainder);
-  endfunction
 
   function automatic port_mask_t present_ports();
     port_mask_t mask;
@@ -62,7 +48,6 @@ module nt_buf_admit
   logic [CELL_COUNT_W-1:0] queue_count[MAX_DEST][NUM_CLASSES];
   logic [CELL_COUNT_W-1:0] port_count[MAX_DEST];
   logic [CELL_COUNT_W-1:0] pool_count;
-  logic [CELL_COUNT_W-1:0] bank_count[NUM_BANKS];
 
   // stage 0: counts of the request, plus its own cells
   logic s0_valid;
@@ -75,11 +60,8 @@ module nt_buf_admit
   logic [CELL_COUNT_W-1:0] s0_class_min[MAX_DEST];
   logic [CELL_COUNT_W-1:0] s0_class_max[MAX_DEST];
   logic [CELL_COUNT_W-1:0] s0_port_max[MAX_DEST];
-  logic [FRAME_CELLS_W-1:0] s0_bank_cells[NUM_BANKS];
-  logic [SUM_W-1:0] s0_bank_sum[NUM_BANKS];
   logic [SUM_W-1:0] pool_limit_q;
   logic [SUM_W-1:0] total_limit_q;
-  logic [SUM_W-1:0] bank_limit_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -101,15 +83,8 @@ module nt_buf_admit
       s0_class_max[q] <= cfg.port[q].class_max_cells[req_class[q]];
       s0_port_max[q]  <= cfg.port[q].port_max_cells;
     end
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      logic [FRAME_CELLS_W-1:0] share;
-      share = bank_share(req_cells, req_first_bank, BANK_W'(b));
-      s0_bank_cells[b] <= share;
-      s0_bank_sum[b]   <= SUM_W'(bank_count[b]) + SUM_W'(share);
-    end
     pool_limit_q  <= SUM_W'(cfg.pool_cells);
     total_limit_q <= SUM_W'(TOTAL_CELLS) - SUM_W'(cfg.headroom_cells);
-    bank_limit_q  <= SUM_W'(BANK_CELLS) - SUM_W'(cfg.headroom_cells >> BANK_SHIFT);
   end
 
   // stage 1: add the charges still in flight and decide each copy
@@ -117,17 +92,14 @@ module nt_buf_admit
   port_mask_t s1_admit;
   logic [MAX_DEST-1:0][CLASS_W-1:0] s1_class;
   logic [FRAME_CELLS_W-1:0] s1_cells;
-  logic [FRAME_CELLS_W-1:0] s1_bank_cells[NUM_BANKS];
   logic s2_valid;
   port_mask_t s2_admit;
   logic [MAX_DEST-1:0][CLASS_W-1:0] s2_class;
   logic [FRAME_CELLS_W-1:0] s2_cells;
-  logic [FRAME_CELLS_W-1:0] s2_bank_cells[NUM_BANKS];
   logic s1_charged;
   logic s2_charged;
   port_mask_t admit;
   logic [SUM_W-1:0] pool_total;
-  logic [SUM_W-1:0] bank_total[NUM_BANKS];
   logic banks_ok;
 
   assign s1_charged = s1_valid && s1_admit != '0;
@@ -143,20 +115,20 @@ module nt_buf_admit
     end
   end
 
-  // every bank stays below its share of the headroom
-  always_comb begin
-    banks_ok = 1'b1;
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      bank_total[b] = s0_bank_sum[b];
-      if (s1_charged) begin
-        bank_total[b] += SUM_W'(s1_bank_cells[b]);
-      end
-      if (s2_charged) begin
-        bank_total[b] += SUM_W'(s2_bank_cells[b]);
-      end
-      banks_ok &= bank_total[b] <= bank_limit_q;
-    end
-  end
+  // every bank within its share of the headroom
+  nt_buf_admit_bank #(
+      .NUM_BANKS(NUM_BANKS)
+  ) u_bank (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .headroom_cells(cfg.headroom_cells),
+      .req_cells     (req_cells),
+      .req_first_bank(req_first_bank),
+      .banks_ok      (banks_ok),
+      .s1_charged    (s1_charged),
+      .s2_charged    (s2_charged),
+      .free_valid    (free_valid)
+  );
 
   always_comb begin
     for (int q = 0; q < MAX_DEST; q++) begin
@@ -202,8 +174,6 @@ module nt_buf_admit
     s2_admit <= s1_admit;
     s2_class <= s1_class;
     s2_cells <= s1_cells;
-    s1_bank_cells <= s0_bank_cells;
-    s2_bank_cells <= s1_bank_cells;
   end
 
   assign rsp_valid = s1_valid;
@@ -214,17 +184,14 @@ module nt_buf_admit
   logic [NUM_CHANNELS-1:0][CLASS_W-1:0] credit_class_q;
   logic [NUM_CHANNELS-1:0][FRAME_CELLS_W-1:0] credit_cells_q;
   logic [FREE_COUNT_W-1:0] freed_q;
-  logic [NUM_BANKS-1:0] free_valid_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       credit_valid_q <= '0;
       freed_q <= '0;
-      free_valid_q <= '0;
     end else begin
       credit_valid_q <= credit_valid;
       freed_q <= FREE_COUNT_W'($countones(free_valid));
-      free_valid_q <= free_valid;
     end
   end
 
@@ -255,9 +222,6 @@ module nt_buf_admit
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pool_count <= '0;
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        bank_count[b] <= '0;
-      end
       for (int q = 0; q < MAX_DEST; q++) begin
         port_count[q] <= '0;
         for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -267,10 +231,6 @@ module nt_buf_admit
     end else begin
       pool_count <= pool_count + (s1_charged ? CELL_COUNT_W'(s1_cells) : '0) -
           CELL_COUNT_W'(freed_q);
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        bank_count[b] <= bank_count[b] + (s1_charged ? CELL_COUNT_W'(s1_bank_cells[b]) : '0) -
-            CELL_COUNT_W'(free_valid_q[b]);
-      end
       for (int q = 0; q < MAX_DEST; q++) begin
         logic [CELL_COUNT_W-1:0] charge;
         charge = (s1_valid && s1_admit[q]) ? CELL_COUNT_W'(s1_cells) : '0;

@@ -117,9 +117,9 @@ module nt_buf_bind;
       .port_count   (port_count),
       .queue_credit (queue_credit),
       .port_credit  (port_credit),
-      .bank_count   (bank_count),
-      .s1_bank_cells(s1_bank_cells),
-      .free_valid_q (free_valid_q)
+      .bank_count   (u_bank.bank_count),
+      .s1_bank_cells(u_bank.s1_bank_cells),
+      .free_valid_q (u_bank.free_valid_q)
   );
 
   bind nt_buffer nt_buf_headroom_check #(
