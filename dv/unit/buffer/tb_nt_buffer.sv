@@ -23,7 +23,7 @@ module tb_nt_buffer
   localparam int STRIPE_LONG_START = 32000;
   localparam int STRIPE_LONG_CELLS = 60;
   localparam int STRIPE_RUN = 62000;
-  localparam int TIGHT_HEADROOM = 60002;
+  localparam int TIGHT_HEADROOM = 62533;
 
   typedef enum int {
     SCEN_RANDOM,
@@ -111,7 +111,7 @@ module tb_nt_buffer
   always_comb begin
     pool_now = int'(u_dut.u_admit.pool_count);
     for (int b = 0; b < NUM_BANKS; b++) begin
-      bank_now[b] = int'(u_dut.u_admit.bank_count[b]);
+      bank_now[b] = int'(u_dut.u_admit.u_bank.bank_count[b]);
     end
     for (int q = 0; q < MAX_DEST; q++) begin
       port_now[q] = int'(u_dut.u_admit.port_count[q]);
