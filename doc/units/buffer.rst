@@ -25,6 +25,9 @@ The shared buffer manager (``nt_buffer``) stores every received frame in 32-byte
    * - ``nt_buf_admit``
      - one
      - queue, port and pool counts, admission decisions, credits
+   * - ``nt_buf_admit_bank``
+     - in ``nt_buf_admit``
+     - bank counts and the bank limit check
    * - ``nt_buf_arb``
      - in the above
      - round-robin arbiter
@@ -76,14 +79,18 @@ The list must hold the largest frame, 64 cells, plus the cells of the frames tha
 Admission
 =========
 
-The pipeline asks once a frame with the destination mask, each destination's class and the frame's cell count n. The answer comes two cycles later and admits each destination separately.
+The pipeline asks once a frame with the destination mask, each destination's class, the frame's cell count n and its first bank b0 from the handle. The answer comes two cycles later and admits each destination separately.
 
-A copy for port q and class c is admitted when ``desc_avail[q]`` is high and either
+A frame holds ``n_b = floor(n / NUM_BANKS)`` cells of bank b, plus one more when ``(b - b0) mod NUM_BANKS < n mod NUM_BANKS``. Every bank's share is a shift, a mask and a compare, computed in the request cycle. The bank limit is ``BANK_CELLS - (HEADROOM_CELLS >> log2(NUM_BANKS))``, with ``BANK_CELLS`` 16,384 in the eight-port build and 32,768 in the four-port build.
 
-* the reserved rule holds: ``queue[q][c] + n <= CLASS_MIN_CELLS[q][c]`` and ``pool + n <= 65,536 - HEADROOM_CELLS``, or
-* the shared rule holds: ``queue[q][c] + n <= CLASS_MAX_CELLS[q][c]``, ``port[q] + n <= PORT_MAX_CELLS[q]``, ``pool + n <= POOL_CELLS`` and ``pool + n <= 65,536 - HEADROOM_CELLS``.
+A copy for port q and class c is admitted when ``desc_avail[q]`` is high, ``bank[b] + n_b`` is within the bank limit for every bank b, ``pool + n <= 65,536 - HEADROOM_CELLS``, and either
+
+* the reserved rule holds: ``queue[q][c] + n <= CLASS_MIN_CELLS[q][c]``, or
+* the shared rule holds: ``queue[q][c] + n <= CLASS_MAX_CELLS[q][c]``, ``port[q] + n <= PORT_MAX_CELLS[q]`` and ``pool + n <= POOL_CELLS``.
 
 ``desc_avail`` is sampled in the cycle after the request. A port that is not built (ports 4 to 7 in the four-port build) is never admitted.
+
+The bank checks imply the pool headroom check when ``HEADROOM_CELLS`` is a multiple of ``NUM_BANKS``, because the bank counts sum to the pool and the bank limits then sum to ``65,536 - HEADROOM_CELLS``. For any other value the bank limits sum to up to ``NUM_BANKS - 1`` cells more, so the pool check is kept.
 
 The counts are kept as follows.
 
@@ -102,21 +109,61 @@ The counts are kept as follows.
    * - ``pool``
      - by n once a frame when at least one copy is admitted
      - by one for every cell freed by the egress block
+   * - ``bank[b]``
+     - by n_b once a frame when at least one copy is admitted
+     - by one for every cell freed in bank b (``free_valid[b]``)
 
-The pool therefore counts every cell held by an enqueued frame once, whatever the number of copies. Cells of frames without a verdict, and cells returned by a drop verdict, are never in the pool.
+The pool and bank counts therefore count every cell held by an enqueued frame once, whatever the number of copies. Cells of frames without an answer, and cells returned by a drop verdict, are never in them. The classification pipeline enqueues exactly the frames with an admitted copy, so every enqueued frame has been charged.
 
-A request reads its counts in the cycle it is made and adds the charges of the two requests before it, whose answers have not yet reached the counters, so back-to-back frames to one queue are counted exactly. Credits and frees reach the counters two cycles after they are presented, which only makes a request see a count higher than it is.
+A request reads its counts in the cycle it is made and adds the charges of the two requests before it, whose answers have not yet reached the counters, so back-to-back frames are counted exactly. Credits and frees reach the counters two cycles after they are presented, which only makes a request see a count higher than it is.
 
 Headroom
 --------
 
-The pool never exceeds ``65,536 - HEADROOM_CELLS``, because both rules check it. The cells in use are the pool plus the cells outside it: those in pending lists and spares. Allocation in a bank never fails while
+Every cell of bank b is, at any time, in exactly one of four places:
 
-``HEADROOM_CELLS >= P + NUM_BANKS * I``
+* the bank's free list, whose size is ``free_count[b]``,
+* a channel's spares for the bank, or on its way there from the free list,
+* a channel's pending list, including the entry that waits a cycle to be written (a returned cell leaves the list in the cycle its return is granted, when it enters the free list),
+* an enqueued frame that has left its pending list and has not yet been freed.
 
-where P is the most cells outside the pool and I the largest difference between a bank's use and the mean use of all banks. P is 17 x 128 + 17 x 4 x 2 = 2,312 cells in the eight-port build and 9 x 128 + 9 x 2 x 2 = 1,188 in the four-port build. Taking I = 256 gives 3,336 cells in the eight-port build and 1,700 in the four-port build, within the reset value of 4,096. The buffer tests measured at most 39 cells under the default simulator (results table below) and 53 under Verilator (``make test-buffer SIM=verilator``, flood scenario).
+A cell in the cell FIFO is in the third or the fourth group, because it enters the pending list when it takes its index.
 
-The first-bank rule does not bound I, and no choice of first bank can. Cells stripe over the banks from the first bank, so a frame of a multiple of four cells adds one cell to every bank wherever it starts, and which frames stay in the buffer is decided by the egress ports, not by the rule. ``make test-buffer_stripe`` shows it in the eight-port build. Eight channels send 1,024 two-cell frames each while the banks are even, so every frame starts in its channel's preferred bank. The frames that start in the first or the last bank go to one blocked port and the others to a second blocked port. Once the second port is released, the first port's frames hold 4,096 cells of bank 0, 2,048 of banks 1 and 3 and none of bank 2. Frames of 60 cells to a third blocked port then empty bank 0 with the pool at 57,152 of 61,440 cells and 4,072 cells free in bank 2, and the frames after it are refused (``nobuf``) until the testbench stops at its error limit. In the bridge a port holds at most 2,048 frames, so the same traffic takes two ports in place of each. The test fails and is listed as a known failure. A bound would need a rule that limits each bank's own use, such as an admission check on the fullest bank.
+The cells of the last group number at most ``bank[b]``. A frame is charged in its answer cycle, which is no later than its enqueue verdict, so before it leaves the pending list, and a freed cell leaves ``bank[b]`` one cycle after it enters the free list. A frame between its answer and its release is counted twice, in ``bank[b]`` and in its pending list. Admission keeps ``bank[b]`` within the bank limit, because every request adds its share to the count and to the shares still in flight, and frees only lower it.
+
+The cells of the second and third groups, P_b, are counted per channel from the writer's limits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Place
+     - Limit
+     - Cells of one bank, four banks
+     - Cells of one bank, two banks
+   * - spares
+     - two a bank, counting a cell on its way (``SPARE_DEPTH``)
+     - 2
+     - 2
+   * - pending list
+     - 128 cells, 32 frame records plus the frame being received
+     - 54
+     - 80
+   * - channel
+     -
+     - 56
+     - 82
+
+The pending count follows from the frames in the list. There are at most 33 of them, and every frame holds at least two cells, because a frame takes its first two cells together. Only the frame at the head of the list can hold fewer, while it is being returned one cell a cycle. Any m consecutive cells of a frame hold at most ``ceil(m / NUM_BANKS)`` cells of one bank. With four banks this is at most ``(m + 1) / 3`` for m of two or more, and at most ``(m + 2) / 3`` for m of one, so 33 frames in 128 cells hold at most ``(128 + 33 + 1) / 3 = 54`` cells of one bank. One frame of one cell, 21 of five cells and 11 of two cells reach it. With two banks it is at most ``(m + 1) / 2``, so the list holds at most ``(128 + 33) / 2``, rounded down to 80. Thirty-two frames of three cells and one of 32 cells reach it.
+
+P_b is 17 x 56 = 952 cells in the eight-port build and 9 x 82 = 738 in the four-port build. When a channel asks for a spare of bank b its own spares for b are short of two, so the other groups hold at most ``P_b - 1`` cells and
+
+``free_count[b] >= BANK_CELLS - bank limit - (P_b - 1) = floor(HEADROOM_CELLS / NUM_BANKS) - P_b + 1``
+
+The free list of a bank is therefore never empty while a channel waits for one of its cells, provided ``floor(HEADROOM_CELLS / NUM_BANKS) >= P_b``. The minimum ``HEADROOM_CELLS`` is 4 x 952 = 3,808 in the eight-port build and 2 x 738 = 1,476 in the four-port build, both within the reset value of 4,096. The bound needs ``HEADROOM_CELLS`` at or above the minimum since reset, because a bank count admitted under a lower value can lie above a later bank limit. ``nt_buf_headroom_check`` asserts, while that holds, that no bank's free list is empty in a cycle in which a channel asks for a spare of that bank (``bank_never_empty``).
+
+The count is about the number of free cells, not the refill rate. A free list gives one cell a cycle, by round robin, and a cell that has just been freed takes a few cycles to reach the flops that feed the refill, so a channel with no spare can wait for a list that holds cells. The count does not bound that wait.
+
+``make test-buffer_stripe`` shows the bank limit at work in the eight-port build. Eight channels send 1,024 two-cell frames each while the banks are even, so every frame starts in its channel's preferred bank. The frames that start in the first or the last bank go to one blocked port and the others to a second blocked port. Once the second port is released, the first port's frames hold 4,096 cells of bank 0, 2,048 of banks 1 and 3 and none of bank 2. Frames of 60 cells, 15 in every bank, then go to a third blocked port. After 750 of them bank 0 holds 15,346 cells, and the next one is refused by admission because it would take bank 0 past its limit of 15,360, with the pool at 53,192 of 61,440 cells. The 236 frames refused in the run are all refused by that limit, and no frame is refused for lack of a cell.
 
 Reads
 =====
@@ -126,9 +173,9 @@ A read of cell ``req_cell[b]`` reads the bank's data RAM and link RAM in the req
 Verification
 ============
 
-The checkers in ``nt_buf_check``, ``nt_buf_write_check``, ``nt_buf_free_check`` and ``nt_buf_admit_check`` are bound by ``nt_buf_bind``. They check that every cell leaves its free list once and comes back once (a shadow bit a cell), that no count falls below zero or passes its limit, that no FIFO overflows, the handle one cycle after ``eop``, the read answer two cycles after its request, the write bound, that a channel never offers two cells to one bank, that a ``nobuf`` frame gets a drop verdict, and that each reader credits its own port.
+The checkers in ``nt_buf_check``, ``nt_buf_write_check``, ``nt_buf_free_check``, ``nt_buf_admit_check`` and ``nt_buf_headroom_check`` are bound by ``nt_buf_bind``. They check that every cell leaves its free list once and comes back once (a shadow bit a cell), that no count falls below zero or passes its limit, that the bank counts sum to the pool, that no bank's free list runs out while the headroom is at its minimum, that no FIFO overflows, the handle one cycle after ``eop``, the read answer two cycles after its request, the write bound, that a channel never offers two cells to one bank, that a ``nobuf`` frame gets a drop verdict, and that each reader credits its own port.
 
-The testbench ``tb_nt_buffer`` drives ``nt_buffer``'s interfaces directly. A behavioural pipeline picks each frame 16 to 40 cycles after ``eop``, one a cycle, oldest first and in channel order, asks for admission, and gives the verdict with the answer three cycles after the pick. It predicts every admission answer from its own counts. A behavioural egress block reads every enqueued copy back through the bank read port, following the links, checks every byte, frees each cell on its last read and sends credits. It keeps the owner of every cell it has learned and fails when two live frames hold one cell. After each scenario the testbench checks that every cell is back in a free list or a spare, that every pending list is empty and that every count is zero. Each run plays five scenarios, each from reset:
+The testbench ``tb_nt_buffer`` drives ``nt_buffer``'s interfaces directly. A behavioural pipeline picks each frame 16 to 40 cycles after ``eop``, one a cycle, oldest first and in channel order, asks for admission, and gives the verdict with the answer three cycles after the pick. It predicts every admission answer from its own counts, placing each frame's cells in its banks from the handle's first bank. A behavioural egress block reads every enqueued copy back through the bank read port, following the links, checks every byte, frees each cell on its last read and sends credits. It keeps the owner of every cell it has learned and fails when two live frames hold one cell. After each scenario the testbench checks that every cell is back in a free list or a spare, that every pending list is empty and that every count is zero. ``make test-buffer`` and ``make test-buffer4`` play every scenario below except stripe, each from reset:
 
 .. list-table::
    :header-rows: 1
@@ -151,9 +198,18 @@ The testbench ``tb_nt_buffer`` drives ``nt_buffer``'s interfaces directly. A beh
    * - flood
      - floods to every port, ports 1 and 8 blocked for a time, tight class and port limits, descriptor shortage on ports 0 and 2
      - every answer matches the prediction (partial multicast admission) and all counts return to zero
+   * - hold
+     - 1,500-byte frames on one channel with verdicts held for 1,500 cycles
+     - the pending list fills and frames are refused (``nobuf``)
+   * - frees
+     - as random, with frees at full rate
+     - as random
+   * - banks
+     - as random, with ``HEADROOM_CELLS`` at 62,533, so that the bank limits bind before the pool and the pool headroom check is not implied
+     - as random, and at least one frame is refused by a bank limit
    * - stripe (``make test-buffer_stripe`` only)
      - two-cell frames sent to two blocked ports by their first bank, one port released, then 60-cell frames to a third blocked port
-     - no frame of the 60-cell stream is refused; fails (see Headroom)
+     - every answer matches the prediction, at least one frame is refused by a bank limit and no frame is refused for lack of a cell (see Headroom)
 
 The results below are from ``make test-buffer`` (eight ports) and ``make test-buffer4`` (four ports) with ``TEST_SEED=1`` under the default simulator. The wait is the longest time from a cell's push to its write, and the imbalance the largest difference between two banks' free counts.
 
@@ -198,4 +254,6 @@ Limitations
 
 * The write bound of the specification (data and links written no later than 8 cycles after the handle, 9 cycles after the push of the last cells) holds at line rate (7 cycles in the line scenario) but not when all 17 channels end three-cell frames together (14 cycles in the align scenario). All writes still end before the earliest verdict, 18 cycles after ``eop``.
 * The 16-cycle bound from push to write, on which the cell FIFO depth rests, is asserted and measured, not proved. Only each bank's grant of an offered cell is proved.
-* The bank imbalance I is not bounded by the first-bank rule, so the headroom formula does not keep allocation from failing under every traffic pattern. ``make test-buffer_stripe`` fails on it (see Headroom).
+* The bank limit refuses frames while the pool still has room when the banks are used unevenly (8,248 cells of the pool left in the stripe scenario). It is the price of a bound that holds for every traffic pattern.
+* The minimum headroom bounds the free cells of a bank, not the wait for a refill (see Headroom). The wait is not bounded.
+* The minimum headroom is counted from the writer's depths (128 pending cells, 32 frame records, two spares a bank). ``nt_buf_headroom_check`` holds the count as typed-in constants and must be updated if those depths change.
