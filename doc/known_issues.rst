@@ -2,7 +2,7 @@
 Known issues
 ============
 
-Each entry is a feature not yet built, a target not yet met, a failing test, or a weakness found by a test, a protocol model or by reasoning, with its reason. A failing test is also listed in ``dv/known_failures.txt``. Two registered tests fail at present: ``buffer_stripe`` (Bank imbalance) and ``egress`` at its default seed under the default simulator (Transmit gap after a short last cell).
+Each entry is a feature not yet built, a target not yet met, a failing test, or a weakness found by a test, a protocol model or by reasoning, with its reason. A failing test is also listed in ``dv/known_failures.txt``. One registered test fails at present: ``egress`` at its default seed under the default simulator (Transmit gap after a short last cell).
 
 Features not built
 ==================
@@ -157,7 +157,7 @@ Weaknesses
    * - Run time of the busy-bank and statistics tests
      - ``top_express_busy_banks``, ``top_no_buffer`` and ``top_stats`` took about 3.5, 2.8 and 2.3 minutes under the default simulator on a shared machine, past the two minutes that most top-level tests keep to. The busy-bank sweep runs 128 trials of about 350 cycles, and the buffer fill needs 2 MiB on the receive lines.
    * - Bank imbalance
-     - The headroom allows 256 cells of imbalance a bank, but the first-bank rule bounds no imbalance, because cells stripe over every bank and the egress ports decide which frames stay. ``make test-buffer_stripe`` keeps the two-cell frames that start in the first and last banks on a blocked port and frees the others, then sends 60-cell frames. Bank 0 runs out with the pool at 57,152 of 61,440 cells and 4,072 cells free in bank 2, and later frames are refused. The test is listed as a known failure. A bound needs a rule on each bank's own use, such as an admission check on the fullest bank.
+     - Admission limits every bank to its share of the headroom, so no bank runs out of cells while ``HEADROOM_CELLS`` is at least 3,808 (eight ports) or 1,476 (four ports), as counted in the buffer unit document (section Headroom). The price is that frames are refused while the pool has room when the banks are used unevenly: in ``make test-buffer_stripe`` the 60-cell frames are refused by bank 0's limit with 8,248 cells of the pool unused. The count bounds the free cells of a bank, not the wait of a channel for a refill from a list that holds cells, and it rests on the writer's depths typed into ``nt_buf_headroom_check``.
    * - R-TAG behind an S-tag and a C-tag with a pushed tag
      - The transmit stage looks for the R-TAG behind at most two VLAN tags, so the VLAN editor clears the frame's R-TAG flag when it pushes a C-tag in front of an S-tag, a C-tag and an R-TAG. Such a frame keeps its R-TAG on a port that strips it, and gets a second R-TAG between its S-tag and its inner C-tag on a port that inserts one. Its transmit length and PTP offset are right, so a one-step message in it is corrected at its field. ``top_tc_rtag`` runs the strip case.
    * - One-step transparent clock timing
