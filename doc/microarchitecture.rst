@@ -53,7 +53,7 @@ The pipeline gives each request one verdict exactly 16 cycles (``PIPE_LATENCY``)
 Admission (``nt_admit_if``)
 ---------------------------
 
-The pipeline asks once for every frame it will enqueue if admitted, and never for a frame it drops, with its destination mask, the class for each destination and the cell count. The answer, the admitted subset of the destinations, comes exactly 2 cycles (``ADMIT_LATENCY``) later, and one request can be made every cycle. Admission charges the queue and port counts of every admitted copy when it answers, and counts the frame's cells in the pool.
+The pipeline asks once for every frame it will enqueue if admitted, and never for a frame it drops, with its destination mask, the class for each destination, the cell count and the first bank from the frame's handle. The answer, the admitted subset of the destinations, comes exactly 2 cycles (``ADMIT_LATENCY``) later, and one request can be made every cycle. Admission charges the queue and port counts of every admitted copy when it answers, and counts the frame's cells in the pool and in each bank's count.
 
 Descriptor availability
 -----------------------

@@ -510,7 +510,7 @@ Running
 Limits
 ======
 
-The model applies the admission rule with the class, port and pool counts taken as empty, so admission is checked only at the reset thresholds and at thresholds that decide a copy alone (a class that holds no cells, a class reserve, a port limit of two cells, a headroom that leaves the pool two cells). A copy enqueued toward a port in link fault is counted in ``DROP_LINK`` at once, which holds because the tests keep that port otherwise idle. The model does not know the slots of table commands, aging steps and flush steps, so it cannot predict a learn skipped after one of them; the tests keep learning away from table commands, and a learn that meets an aging step of its set while a short period runs would be reported falsely. Every count in the tests stays under 2^32, so the shared high-word latch is checked with a latch that holds zero. Admission drops of a port with ``TX_ENABLE`` clear are not driven by any test, and a change of the time increment only by the transparent clock tests.
+The model applies the admission rule with the class, port, pool and bank counts taken as empty, so admission is checked only at the reset thresholds and at thresholds that decide a copy alone (a class that holds no cells, a class reserve, a port limit of two cells, a headroom that leaves the pool two cells). With every bank count empty the bank limits follow from the pool headroom check, because a frame that fits within ``65,536 - HEADROOM_CELLS`` holds at most ``BANK_CELLS - floor(HEADROOM_CELLS / NUM_BANKS)`` cells of one bank, so the model leaves them out. A copy enqueued toward a port in link fault is counted in ``DROP_LINK`` at once, which holds because the tests keep that port otherwise idle. The model does not know the slots of table commands, aging steps and flush steps, so it cannot predict a learn skipped after one of them; the tests keep learning away from table commands, and a learn that meets an aging step of its set while a short period runs would be reported falsely. Every count in the tests stays under 2^32, so the shared high-word latch is checked with a latch that holds zero. Admission drops of a port with ``TX_ENABLE`` clear are not driven by any test, and a change of the time increment only by the transparent clock tests.
 
 The MAC merge and scheduler tests have limits of their own:
 

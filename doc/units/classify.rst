@@ -166,7 +166,7 @@ Decision
 
 ``nt_fwd_decide`` applies the order of the interface reference. A receive error is dropped with reason ``DROP_RX_ERROR`` and not counted here. A frame without buffer is dropped next (``DROP_NO_BUFFER``), then VLAN drops. A directed host frame goes to its mask limited to the ports that exist, with the class from its prefix when bit 35 is set and ``no_edit`` set. A link-local destination goes to the host when the ingress port traps it and is dropped otherwise. A PTP frame goes to the host when the ingress port traps PTP. Otherwise the entry's port mask or all existing ports are limited to the VID's members and lose the ingress port. An empty mask is dropped (``DROP_NO_DEST``). The host reason is the trap, or "table entry" when a table entry sends the frame to the host.
 
-The class at port q is ``PCP_CLASS[q]`` of the frame's priority. The admission request in cycle 14 carries the mask, the classes and the cell count. The verdict in cycle 16 enqueues on the admitted subset, with ``copies`` its population count. A frame with no admitted copy is dropped with ``DROP_ADMISSION``. The verdict and the enqueue are formed from the admission answer in its own cycle (an AND with the mask and a nine-bit population count), so the buffer and the egress block must register them before further logic. Counter events for ``DROP_VLAN``, ``DROP_NO_BUFFER``, ``DROP_ADMISSION`` (at least one copy refused), ``DROP_NO_DEST`` and ``HOST_TRAP`` pulse once a frame at the ingress port in cycle 17.
+The class at port q is ``PCP_CLASS[q]`` of the frame's priority. The admission request in cycle 14 carries the mask, the classes, the cell count and the first bank from the frame's handle. The verdict in cycle 16 enqueues on the admitted subset, with ``copies`` its population count. A frame with no admitted copy is dropped with ``DROP_ADMISSION``. The verdict and the enqueue are formed from the admission answer in its own cycle (an AND with the mask and a nine-bit population count), so the buffer and the egress block must register them before further logic. Counter events for ``DROP_VLAN``, ``DROP_NO_BUFFER``, ``DROP_ADMISSION`` (at least one copy refused), ``DROP_NO_DEST`` and ``HOST_TRAP`` pulse once a frame at the ingress port in cycle 17.
 
 Assertions
 ==========
