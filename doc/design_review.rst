@@ -42,7 +42,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - Two-cell frames alternating between a congested port and another port, with fixed bank rotation, put every frame of the congested port in two banks, which run out while the pool has room, and an unrelated stream loses frames.
      - high
      - The first cell of each frame comes from the bank with the most free cells, and admission limits every bank to its share of the headroom, so no bank runs out while the headroom is at its minimum.
-     - ``buffer`` and ``buffer4`` (imbalance scenario, conforming stream loses nothing; banks scenario, bank limits predicted under random traffic); ``buffer_stripe`` (frames kept by first bank, then long frames refused by bank 0's limit and none for lack of a cell); ``bank_never_empty`` asserted in every test at or above the minimum headroom
+     - ``buffer`` and ``buffer4`` (imbalance scenario, conforming stream loses nothing; banks scenario, bank limits predicted under random traffic); ``buffer_stripe`` (frames kept by first bank, then long frames refused by bank 0's limit and none for lack of a cell); ``top_bank_admission`` (two-cell frames held by first bank, then 60-cell frames refused by bank 0's limit with the pool at 55,440 of 61,440, none counted in ``DROP_NO_BUFFER``); ``bank_never_empty`` asserted in every test at or above the minimum headroom
    * - R7
      - With cell k linked to cell k + 1 a reader has one read in flight and fetches a cell every three cycles or more against a drain of one every four, and express-first arbitration served a transmitting preemptable reader last.
      - high

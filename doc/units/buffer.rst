@@ -127,7 +127,7 @@ Every cell of bank b is, at any time, in exactly one of four places:
 * a channel's pending list, including the entry that waits a cycle to be written (a returned cell leaves the list in the cycle its return is granted, when it enters the free list),
 * an enqueued frame that has left its pending list and has not yet been freed.
 
-A cell in the cell FIFO is in the third or the fourth group, because it enters the pending list when it takes its index.
+A cell waiting for its bank write is in the third or the fourth group, whatever queue holds it until the write, because it enters the pending list in the cycle it takes its index.
 
 The cells of the last group number at most ``bank[b]``. A frame is charged in its answer cycle, which is no later than its enqueue verdict, so before it leaves the pending list, and a freed cell leaves ``bank[b]`` one cycle after it enters the free list. A frame between its answer and its release is counted twice, in ``bank[b]`` and in its pending list. Admission keeps ``bank[b]`` within the bank limit, because every request adds its share to the count and to the shares still in flight, and frees only lower it.
 
@@ -205,7 +205,7 @@ The testbench ``tb_nt_buffer`` drives ``nt_buffer``'s interfaces directly. A beh
      - as random, with frees at full rate
      - as random
    * - banks
-     - as random, with ``HEADROOM_CELLS`` at 62,533, so that the bank limits bind before the pool and the pool headroom check is not implied
+     - as random, with ``HEADROOM_CELLS`` at 64,001, so that the bank limits bind before the pool and the pool headroom check is not implied
      - as random, and at least one frame is refused by a bank limit
    * - stripe (``make test-buffer_stripe`` only)
      - two-cell frames sent to two blocked ports by their first bank, one port released, then 60-cell frames to a third blocked port
