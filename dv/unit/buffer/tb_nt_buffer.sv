@@ -23,7 +23,7 @@ module tb_nt_buffer
   localparam int STRIPE_LONG_START = 32000;
   localparam int STRIPE_LONG_CELLS = 60;
   localparam int STRIPE_RUN = 62000;
-  localparam int TIGHT_HEADROOM = 62533;
+  localparam int TIGHT_HEADROOM = 64001;
 
   typedef enum int {
     SCEN_RANDOM,
