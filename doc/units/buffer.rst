@@ -159,9 +159,9 @@ P_b is 17 x 56 = 952 cells in the eight-port build and 9 x 82 = 738 in the four-
 
 ``free_count[b] >= BANK_CELLS - bank limit - (P_b - 1) = floor(HEADROOM_CELLS / NUM_BANKS) - P_b + 1``
 
-The free list of a bank is therefore never empty while a channel waits for one of its cells, provided ``floor(HEADROOM_CELLS / NUM_BANKS) >= P_b``. The minimum ``HEADROOM_CELLS`` is 4 x 952 = 3,808 in the eight-port build and 2 x 738 = 1,476 in the four-port build, both within the reset value of 4,096. The bound needs ``HEADROOM_CELLS`` at or above the minimum since reset, because a bank count admitted under a lower value can lie above a later bank limit. ``nt_buf_headroom_check`` asserts, while that holds, that no bank's free list is empty in a cycle in which a channel asks for a spare of that bank (``bank_never_empty``).
+The free list of a bank is therefore never empty while a channel waits for one of its cells, provided ``floor(HEADROOM_CELLS / NUM_BANKS) >= P_b``. The minimum ``HEADROOM_CELLS`` is 4 x 952 = 3,808 in the eight-port build and 2 x 738 = 1,476 in the four-port build, both within the reset value of 4,096. The bound needs ``HEADROOM_CELLS`` at or above the minimum since reset, because a bank count admitted under a lower value can lie above a later bank limit. ``nt_buf_headroom_check`` asserts, while that holds, that no bank's free list is empty in a cycle in which a channel asks for a spare of that bank (``bank_never_empty``). With the bank check taken out of a copy of ``nt_buf_admit`` and of the testbench's prediction, the stripe scenario makes ``bank_never_empty`` fail on bank 0 with ``HEADROOM_CELLS`` at 4,096.
 
-The count is about the number of free cells, not the refill rate. A free list gives one cell a cycle, by round robin, and a cell that has just been freed takes a few cycles to reach the flops that feed the refill, so a channel with no spare can wait for a list that holds cells. The count does not bound that wait. An assertion that no channel ever wants a cell while its spares for that bank are empty was run once on a copy of the writer's checker, and held in ``make test-buffer``, ``make test-buffer4`` and ``make test-buffer_stripe`` under the default simulator. It is not among the checkers, because the writer does not see ``HEADROOM_CELLS`` and the assertion holds only above the minimum. With the bank check taken out of a copy of ``nt_buf_admit`` and of the testbench's prediction, the stripe scenario makes ``bank_never_empty`` fail on bank 0 with ``HEADROOM_CELLS`` at 4,096.
+The count is about the number of free cells, not the refill rate. A free list gives one cell a cycle, by round robin, and a cell that has just been freed takes a few cycles to reach the flops that feed the refill, so a channel with no spare can wait for a list that holds cells. The count does not bound that wait. An assertion that no channel ever wants a cell while its spares for that bank are empty was run once on a copy of the writer's checker, and held in ``make test-buffer``, ``make test-buffer4`` and ``make test-buffer_stripe`` under the default simulator. It is not among the checkers, because the writer does not see ``HEADROOM_CELLS`` and the assertion holds only above the minimum.
 
 ``make test-buffer_stripe`` shows the bank limit at work in the eight-port build. Eight channels send 1,024 two-cell frames each while the banks are even, so every frame starts in its channel's preferred bank. The frames that start in the first or the last bank go to one blocked port and the others to a second blocked port. Once the second port is released, the first port's frames hold 4,096 cells of bank 0, 2,048 of banks 1 and 3 and none of bank 2. Frames of 60 cells, 15 in every bank, then go to a third blocked port. After 750 of them bank 0 holds 15,346 cells, and the next one is refused by admission because it would take bank 0 past its limit of 15,360, with the pool at 53,192 of 61,440 cells. The 236 frames refused in the run are all refused by that limit, and no frame is refused for lack of a cell.
 
