@@ -28,3 +28,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/if/nt_enq_if.sv" -match "*'tclass'*"
 // the key and command-word helpers take whole keys and data words and read only some fields
 lint_off -rule UNUSEDSIGNAL -file "*/streamid/nt_stream_id_pkg.sv" -match "*function variable*"
 
+// request queue
+// a queue of three entries has a two-bit count, so its range assertions are constant in that build
+lint_off -rule CMPCONST -file "*/check/nt_fifo_check.sv" -match "*Comparison is constant*"
+lint_off -rule CMPCONST -file "*/check/nt_ingress_check.sv" -match "*Comparison is constant*"

@@ -13,7 +13,10 @@ module nt_ingress
 );
 
   localparam int HOST_CHANNEL = 2 * NUM_PORTS;
-  localparam int REQ_QUEUE_DEPTH = 2;
+  // Every request is picked within 26 cycles of being made with more than four ports and within
+  // 16 with four, and a preemptable channel's requests can come 8 cycles apart after a drop in
+  // reassembly, so a third entry is needed above four ports.
+  localparam int REQ_QUEUE_DEPTH = (NUM_PORTS > 4) ? 3 : 2;
   localparam int REQ_QUEUE_COUNT_W = $clog2(REQ_QUEUE_DEPTH + 1);
 
   // arrival time base

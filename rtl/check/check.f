@@ -30,6 +30,8 @@ rtl/check/nt_ingress_parser_check.sv
 rtl/check/nt_ingress_check.sv
 rtl/check/nt_ingress_bind.sv
 rtl/check/nt_ingress_capture_bind.sv
+rtl/check/nt_ingress_arrival_check.sv
+rtl/check/nt_ingress_arrival_bind.sv
 rtl/check/nt_host_check.sv
 rtl/check/nt_host_bind.sv
 rtl/check/nt_egress_check.sv

@@ -1,7 +1,8 @@
 module nt_ingress_bind;
 
   bind nt_ingress nt_ingress_check #(
-      .NUM_CHANNELS(NUM_CHANNELS)
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .QUEUE_DEPTH (REQ_QUEUE_DEPTH)
   ) ingress_check (
       .clk          (clk),
       .rst_n        (rst_n),

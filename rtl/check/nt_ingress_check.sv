@@ -2,7 +2,7 @@ module nt_ingress_check
   import nt_pkg::*;
 #(
     parameter int NUM_CHANNELS = 17,
-    localparam int QUEUE_DEPTH = 2,
+    parameter int QUEUE_DEPTH = 2,
     localparam int COUNT_W = $clog2(QUEUE_DEPTH + 1)
 ) (
     input logic                                         clk,

@@ -9,7 +9,7 @@ module tb_nt_ingress #(
   localparam int RESET_CYCLE = RUN_CYCLES / 2;
   localparam int WATCHDOG_CYCLES = RUN_CYCLES + 2000;
   localparam int MAX_REPORTS = 20;
-  localparam int QUEUE_DEPTH = 2;
+  localparam int QUEUE_DEPTH = (NUM_PORTS > 4) ? 3 : 2;
 
   logic clk;
   logic rst_n;
