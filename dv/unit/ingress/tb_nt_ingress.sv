@@ -246,9 +246,10 @@ module tb_nt_ingress #(
         active[c].beat++;
       end
 
-      // the arbiter: random picks, and a forced pick whenever a third request could follow
+      // the arbiter: random picks, rare in every other phase of 2,000 cycles so that queues
+      // fill, and a forced pick whenever a request could meet a full queue
       occupancy = expected[c].size() + int'(pending_push[c]);
-      next_ready[c] = $urandom_range(99) < 25;
+      next_ready[c] = $urandom_range(99) < (((cycle / 2000) % 2 == 0) ? 25 : 3);
       if (occupancy >= QUEUE_DEPTH) begin
         num_forced += int'(!next_ready[c]);
         next_ready[c] = 1'b1;
