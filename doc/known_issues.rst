@@ -48,8 +48,8 @@ Weaknesses
      - 3,408 frames, of which 3,000 random on lists that do not change during them; swaps and time changes are met by directed frames only, and the IPV class in the decision is not run by any test. The unit's reference was written by the unit's designer from the interface reference.
    * - Simulator builds under heavy load
      - A build of the second simulator once ended without its executable and with exit status 0 while three full test runs shared the machine, so its test failed on the missing file. ``tools/sim2_verilate`` runs such a build once more; the cause in the simulator's build self-check is not known.
-   * - Two-entry channel request queue
-     - The queue is shown sufficient by a counting argument (every request picked within 18 cycles) from the pick properties that ``make formal`` proves and from a request spacing of 10 cycles a port and for the host. A proof of queues and arbiter together (``make formal-ingress_queue-prove`` and ``make formal-ingress_queue-bmc``, kept outside ``make formal``) did not finish: pdr ran 15 minutes on the four-port build without an answer, and a bounded check reached 26 cycles in 10 minutes. A preemptable frame dropped in reassembly makes its request when the drop is seen, which can come within 10 cycles of the port's previous request, and the argument does not cover it. The ingress checker asserts that no queue overflows, and no test has tripped it.
+   * - Channel request queue
+     - The queue depth (three requests, two in the four-port build) rests on two proved lemmas and two hand arguments. ``make formal`` proves the pick properties of the arbiter (``ingress_arb`` jobs) and that a queue of that depth never overflows under the pick bound and the spans of a preemptable channel (``ingress_depth`` jobs). The arrival rule of the ports, reassembly drops included, is argued from the receive MAC and the reassembly rules, and the pick bound of 26 and 16 cycles is counted from it and the pick properties, both in the ingress unit document. No tool checks those two. ``nt_ingress_arrival_check`` asserts the arrival rule in the top-level tests, and ``nt_ingress_check`` asserts that no queue overflows in every test. The argument takes ``MAX_FRAME`` of 64 or more. With 56 to 63 a 64-byte frame is cut at its eighth word and makes its request one cycle early, and the bound is not claimed.
    * - Cell write bound
      - The bound of 16 cycles from a cell's push to its write, on which the cell FIFO depth rests, is asserted and measured (14 cycles with every channel ending in one cycle, ``make test-buffer``), not proved. ``make formal`` proves only that a bank grants an offered cell within 16 cycles; a cell further back waits for the cells ahead of it, and the bank load is not part of any proof.
    * - Transmit gap after a short last cell

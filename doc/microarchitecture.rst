@@ -43,7 +43,7 @@ The buffer pulses ``valid[c]`` exactly 1 cycle after every ``eop`` beat of chann
 Ingress request (``nt_req_if``)
 -------------------------------
 
-Each channel presents a request exactly 2 cycles after its ``eop`` beat (5 cycles after the terminate character), except for frames under 64 bytes (``makes_request`` in ``nt_pkg``), which make none. A request stays on ``req[c]`` with ``valid[c]`` until the cycle in which ``ready[c]`` picks it. ``arrival`` holds the value of an 8-bit cycle counter, zero in the first cycle after reset, in the cycle the request was made. A channel queues two requests, and the arbitration bound keeps it from overflowing.
+Each channel presents a request exactly 2 cycles after its ``eop`` beat (5 cycles after the terminate character), except for frames under 64 bytes (``makes_request`` in ``nt_pkg``), which make none. A request stays on ``req[c]`` with ``valid[c]`` until the cycle in which ``ready[c]`` picks it. ``arrival`` holds the value of an 8-bit cycle counter, zero in the first cycle after reset, in the cycle the request was made. A channel queues three requests (two in the four-port build), and the arbitration bound keeps it from overflowing.
 
 Verdict (``nt_verdict_if``)
 ---------------------------

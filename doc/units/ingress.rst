@@ -2,7 +2,7 @@
 Ingress and host port
 =====================
 
-The ingress block, ``nt_ingress``, turns each receive channel into requests for the classification pipeline. Every channel has its own parser, request builder and two-entry request queue, and one 8-bit cycle counter serves all channels. The host port, ``nt_host_port``, joins the two AXI4-Stream ports to the host receive channel and the host transmit stream.
+The ingress block, ``nt_ingress``, turns each receive channel into requests for the classification pipeline. Every channel has its own parser, request builder and request queue, and one 8-bit cycle counter serves all channels. The host port, ``nt_host_port``, joins the two AXI4-Stream ports to the host receive channel and the host transmit stream.
 
 .. list-table::
    :header-rows: 1
@@ -117,20 +117,80 @@ Cycle E below is the cycle of a channel's eop beat.
 Request queue
 -------------
 
-The queue holds two requests and never refuses one, because every request is picked no later than 18 cycles after it is made. A channel's requests are at least 10 cycles apart and each is written one cycle before it is made, so the second request written after a request made in cycle t0 is written in cycle t0 + 19 or later, when the first has left. The bound holds under these assumptions on the requests, which follow from the interface reference:
+The queue holds three requests in a build of more than four ports and two in the four-port build (``REQ_QUEUE_DEPTH``), and it never refuses one. Every request is picked no later than 26 cycles after it is made (16 cycles with four ports), and the requests of one channel are spread so that the request after the ones already queued is written only once the oldest has left. The argument below takes a line that keeps the receive rules of the interface reference (a start character in lane 0 or 4, at least five bytes from a terminate to the next start) and a ``MAX_FRAME`` of 64 or more. Its parts are listed with what each rests on.
 
-* Two requests of one port, on either of its channels, are made at least 10 cycles apart. A frame that makes a request has 64 bytes or more, its terminate comes at least 72 bytes after its start character, the start character lies in lane 0 or 4, and the next start follows a gap of at least five bytes. Over the eight lane positions of a terminate, the next terminate then falls at least 10 cycles later, and every request comes exactly five cycles after its terminate. With preemption the same holds for the last fragment of a preemptable frame, which carries at least 60 bytes and the FCS.
-* Two requests of the host channel are made at least 10 cycles apart, because a frame of 60 bytes or more takes ten words with its prefix and ``s_axis`` takes one word a cycle.
-* The pipeline picks by the rules of the interface reference, takes exactly one request in every cycle in which any channel holds one, and counts age from ``arrival``. ``make formal`` proves these properties of ``nt_ingress_arb`` (jobs ``ingress_arb-ports8`` and ``ingress_arb-ports4``).
+.. list-table::
+   :header-rows: 1
 
-The bound then follows by counting. Take a request R made in cycle t0 and still waiting at the end of cycle t0 + 18, and let t1 be the first cycle of the busy period that holds t0. Every cycle from t1 to t0 + 18 picks a request other than R. From cycle t0 + 16 R is aged, and so is the older head of its channel if R is not at the head, so the picks in cycles t0 + 16 to t0 + 18 are aged requests that come before R by age or by channel, made no later than t0. Every other pick is made no later than its own cycle.
+   * - Step
+     - Rests on
+   * - arrival rule of a port and of a channel
+     - the receive MAC and the reassembly rules as built, argued below; ``nt_ingress_arrival_check`` asserts it in the top-level tests
+   * - pick properties of the arbiter
+     - ``make formal``, jobs ``ingress_arb-ports8`` and ``ingress_arb-ports4``
+   * - pick bound of 26 and 16 cycles
+     - the count below, from the two steps above
+   * - queue depth from the pick bound and the channel rule
+     - ``make formal``, jobs ``ingress_depth-ports8`` and ``ingress_depth-ports4``
 
-* All t0 + 19 - t1 picks and R are made in the n = t0 + 16 - t1 cycles from t1 to t0 + 15, with n of 16 or more. A source (a port or the host) makes at most ceil(n / 10) requests in n cycles, and R's source has R at t0, so the eight-port build, with nine sources, fits at most 8 ceil(n / 10) + 2 + floor((n - 16) / 10) requests. That is n + 4 or more only for n of 21, 22 and 31.
-* The picks in cycles t1 to t0 and the three after t0 + 15 are n - 12 requests other than R, all made in the n - 15 cycles from t1 to t0. Those cycles hold at most 8 of them for n of 21 and 22, against 9 and 10 needed, and 17 for n of 31, against 19 needed.
+Request points
+^^^^^^^^^^^^^^
 
-Neither count can be met, so R is picked by cycle t0 + 18. The four-port build, with five sources, never reaches n + 4 in the first count.
+A byte of the line is named by its position, eight times the cycle plus the lane. Every request of a network port is made five cycles after the line cycle that holds the point that causes it, and belongs to one frame, whose request it is. A frame whose bytes reach the channel without a request (fewer than 60) is not counted.
 
-The assumptions fail for a preemptable frame dropped in reassembly. It makes its request when the drop is seen (a new start fragment or a link fault), which can fall within 10 cycles of the port's request before it, and the bound is not proved for that case. ``nt_ingress_check`` asserts that no request is written into a full queue in every test.
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Frame whose request it is
+   * - the character that ends an mPacket (terminate, or any other ending control character)
+     - a frame sent whole, the last fragment of a reassembled frame, or a fragment whose mCRC follows a part word
+   * - the last byte of the word at which an oversize frame is cut
+     - the oversize frame
+   * - the SMD of a start mPacket, or of a continuation whose counts do not match
+     - the open frame, dropped
+   * - a fault ordered set while a frame is open
+     - the open frame, dropped
+   * - the cycle after the terminate of a fragment that leaves its frame open while a fault is present
+     - the open frame, dropped
+
+The SMD of a lane-0 start lies in lane 6 of the start word, and that of a lane-4 start in lane 2 of the next word. The last point is one cycle after the terminate because the frame is found open one cycle after the fragment's end. A dropped frame has delivered whole words only, so it makes a request only with 64 bytes or more.
+
+Three facts about the line follow from the receive rules.
+
+* An mPacket that starts at position s and carries D frame bytes has its terminate at s + D + 12, and the next start is at s + D + 17 or later, rounded up to a multiple of 4. No line cycle holds bytes of two mPackets.
+* The mPackets of a frame that makes a request carry at least 60 frame bytes before its point. They therefore take at least 80 bytes from each start to the next one (77 rounded up for one mPacket, 60 + 2 × 17 for two or more), and the point lies at least 72 bytes after the frame's first start. The end of a whole frame of 64 bytes is the nearest case. A cut is later, because ``MAX_FRAME`` of 64 or more cuts at word 9 or later, and a drop follows a fragment of 64 frame bytes and its mCRC.
+* The receiver holds one preemptable frame at a time. A new start fragment ends the frame before it, so the frames of a preemptable channel follow each other on the line.
+
+Arrival rule
+^^^^^^^^^^^^
+
+Any k + 2 consecutive requests of a port, on either of its channels, span at least 10k cycles. A port therefore makes at most ceil(n / 10) + 1 requests in any n consecutive cycles, and two of its requests can fall in one cycle (an express frame ended by a local fault ordered set while a preemptable frame is open).
+
+Take requests r0 to rk+1, with r0 caused by a point in cycle b, so that r0 is made in cycle b + 5. If r0's frame ended or was cut by its own mPacket, cycle b lies in that mPacket, and of the frames of r1 to rk+1 only the preemptable frame that is open can have a byte in cycle b or before. If r0's frame was dropped, it was the open frame, and only the frame whose mPacket holds cycle b can have such a byte. In both cases at least k of these frames lie wholly after cycle b, so their first start is at 8b + 8 or later. By the second fact their mPackets take 80 bytes each from start to start, except the frame of the last of them, whose point lies at least 72 bytes after its own first start. The last point lies at 8b + 8 + 80(k - 1) + 72 or later, which is in cycle b + 10k or later, and rk+1 is made no earlier than r0 + 10k.
+
+The same count gives the rule of each channel. An express channel's requests are at least 10 cycles apart, because the next express frame lies wholly after the cycle of the point before. The host channel's requests are at least 10 cycles apart, because a host frame of 60 bytes or more takes ten words with its prefix and ``s_axis`` takes one word a cycle. For a preemptable channel take four consecutive requests r0 to r3 with r0 in cycle b + 5. The frames of r2 and r3 lie after the frame of r1 by the third fact. When the frame of r1 lies wholly after cycle b as well, r1, r2 and r3 come at least 10, 20 and 30 cycles after r0. Otherwise r0 was the drop of the open frame at the SMD of r1's start fragment, or a drop by fault just before that start, and the SMD lies at 8b + 2 or later. The frame of r1 then ends at 8b + 68 or later (60 frame bytes, the FCS and the terminate after the SMD and the byte that follows it), the next frame starts at 8b + 76 or later, and its point and that of the frame after it lie at 8b + 148 and 8b + 228 or later. Two consecutive requests of a preemptable channel are therefore at least 8 cycles apart, three span at least 18 cycles and four at least 28.
+
+Pick bound
+^^^^^^^^^^
+
+In n consecutive cycles a port makes at most ceil(n / 10) + 1 requests and the host at most ceil(n / 10), so the eight-port build makes at most 9 ceil(n / 10) + 8 and the four-port build at most 5 ceil(n / 10) + 4.
+
+Take a request R made in cycle t0 and still waiting at the end of cycle t0 + B, with B of 16 or more, and let t1 be the first cycle of the busy period that holds t0. No request is pending in cycle t1 - 1, so every request picked from t1 on was made in cycle t1 or later, and the pipeline picks a request other than R in every cycle from t1 to t0 + B. From cycle t0 + 16 R is aged, and so is the older head of its channel if R is not at the head. The picks in cycles t0 + 16 to t0 + B are then aged requests that come before R by age or by channel, made no later than t0. Every other pick is made no later than its own cycle. With n = t0 + 16 - t1, which is 16 or more:
+
+* the n cycles from t1 to t0 + 15 hold R and all t0 + B + 1 - t1 picks, n + B - 14 requests;
+* the n - 15 cycles from t1 to t0 hold R, the n - 15 picks of those cycles and the B - 15 aged picks, n + B - 29 requests.
+
+For the eight-port build with B = 26 the first count needs n + 12 requests in n cycles, which 9 ceil(n / 10) + 8 allows only for n of 21 to 23, 31, 32 and 41. The second count then needs n - 3 requests in n - 15 cycles, that is 18 to 20 requests in 6 to 8 cycles, 28 and 29 in 16 and 17 cycles, and 38 in 26 cycles, against at most 17, 26 and 35. Neither count can be met, so R is picked by cycle t0 + 26. For the four-port build with B = 16 the first count needs n + 2 requests in n cycles, more than 5 ceil(n / 10) + 4 for every n of 16 or more, so R is picked by cycle t0 + 16. The count does not give 25 cycles for the eight-port build: 8 ports with two requests each and the host's one fill the 6 cycles of the second count for n = 21.
+
+Queue depth
+^^^^^^^^^^^
+
+A request made in cycle t is written into the queue in cycle t - 1. Let c0 to cD be consecutive requests of a channel, D being the depth. The write of cD finds c0 gone when c0 was picked by cycle cD - 2, which the pick bound gives when B is at most the span from c0 to cD less 2. The spans of four requests (eight ports, depth 3) are 30 cycles for the express and host channels and 28 for a preemptable channel, against B = 26. The spans of three requests (four ports, depth 2) are 20 and 18, against B = 16. The ``ingress_depth`` jobs of ``make formal`` check this step on ``nt_fifo`` itself: a channel that writes with the spans of a preemptable channel, and a head that is taken at any time but no later than B cycles after it was made, never writes into a full queue. With a pick bound one cycle longer both jobs find a write into a full queue.
+
+``nt_ingress_check`` asserts that no request is written into a full queue in every test. ``nt_ingress_arrival_check`` is bound only in the top-level builds, because the ingress testbench drives its channels faster than any line. It asserts for every port that three consecutive requests span at least 10 cycles and four at least 20, and the channel spacings above (10 for express and host channels; 8, 18 and 28 for two, three and four requests of a preemptable channel).
+
+With ``MAX_FRAME`` of 56 to 63 a frame of 64 bytes is cut at its eighth word and makes its request one cycle before the terminate would. The rule then loses a cycle and the bound is not claimed.
 
 Host port
 =========
