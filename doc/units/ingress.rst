@@ -247,7 +247,7 @@ Verification
      - every field of the parse record against scapy's dissection of 242 frames and 984 frames cut short at every length, each sent back to back, with random gaps, and with random gaps and resets inside frames
    * - ingress
      - ``make test-ingress``, ``make test-ingress_min``
-     - every request of 17 (or 9) channels with random frames, runts, gaps and arbiter picks, its exact cycle and ``arrival``, with a reset in mid-traffic
+     - every request of 17 (or 9) channels with random frames, runts, gaps and arbiter picks, its exact cycle and ``arrival``, with a reset in mid-traffic; picks are rare in every other phase of 2,000 cycles, so the queues fill, and a full queue is always picked from before it could be written
    * - host
      - ``make test-host``
      - both host streams with random gaps on ``s_axis`` and random ``m_axis_tready``, prefix fields, receive timing, runts, oversize frames and the port 8 counters, a reset in mid-traffic and traffic waiting at the port from the first cycle after it
