@@ -188,7 +188,7 @@ Queue depth
 
 A request made in cycle t is written into the queue in cycle t - 1. Let c(0) to c(D) be consecutive requests of a channel, D being the depth. The write of c(D) finds c(0) gone when c(0) was picked by cycle c(D) - 2, which the pick bound gives when B is at most the span from c(0) to c(D) less 2. The spans of four requests (eight ports, depth 3) are 30 cycles for the express and host channels and 28 for a preemptable channel, against B = 26. The spans of three requests (four ports, depth 2) are 20 and 18, against B = 16. The ``ingress_depth`` jobs of ``make formal`` check this step on ``nt_fifo`` itself: a channel that writes with the spans of a preemptable channel, and a head that is taken at any time but no later than B cycles after it was made, never writes into a full queue. With a pick bound one cycle longer both jobs find a write into a full queue.
 
-``nt_ingress_check`` asserts that no request is written into a full queue in every test. ``nt_ingress_arrival_check`` is bound only in the top-level builds, because the ingress testbench drives its channels faster than any line. It asserts for every port that three consecutive requests span at least 10 cycles and four at least 20, and the channel spacings above (10 for express and host channels; 8, 18 and 28 for two, three and four requests of a preemptable channel).
+``nt_ingress_check`` asserts that no request is written into a full queue in every test. ``nt_ingress_arrival_check`` is bound only in the top-level builds, because the ingress testbench drives its channels faster than any line. It asserts for every port that three consecutive requests span at least 10 cycles and four at least 20, and the spans of each channel: 10 cycles between requests of an express or host channel, and 8, 18 and 28 cycles for two, three and four requests of a preemptable channel.
 
 With ``MAX_FRAME`` of 56 to 63 a frame of 64 bytes is cut at its eighth word and makes its request one cycle before the terminate would. The rule then loses a cycle and the bound is not claimed.
 
@@ -231,7 +231,7 @@ The host transmit stream is a sink with ``meta`` on the ``sop`` beat. When a ``s
 Checkers
 ========
 
-``nt_ingress_check`` is bound to ``nt_ingress``. It asserts the receive stream rules (``sop`` only between frames, full ``keep`` before ``eop`` and contiguous ``keep`` on it), the frame handle one cycle after every eop beat, the request build one cycle and the request two cycles after every eop beat that is not a runt, the ``arrival`` value, a request held unchanged until ``ready``, and a queue that never overflows. Its history is held in explicit registers because Verilator 5.052 mixed up the channels of ``$past`` inside a generate loop. ``nt_ingress_capture_check`` is bound to every capture unit and asserts that no field is armed after its last byte has passed. ``nt_ingress_parser_check`` is bound to every parser and asserts that the first two IP units never fire in one beat and that nothing is captured or armed outside the beats of a frame. ``nt_host_check`` is bound to ``nt_host_port`` and asserts the AXI4-Stream rules on both ports (data held while valid and not ready, ``tkeep`` full before the last word and contiguous on it), ``s_axis_tready`` low in reset and before initialization, the eop beat exactly 3 cycles after a frame's ``tlast``, and a transmit ``sop`` beat held with its ``meta`` until taken.
+``nt_ingress_check`` is bound to ``nt_ingress``. It asserts the receive stream rules (``sop`` only between frames, full ``keep`` before ``eop`` and contiguous ``keep`` on it), the frame handle one cycle after every eop beat, the request build one cycle and the request two cycles after every eop beat that is not a runt, the ``arrival`` value, a request held unchanged until ``ready``, and a queue that never overflows. Its history is held in explicit registers because Verilator 5.052 mixed up the channels of ``$past`` inside a generate loop. ``nt_ingress_arrival_check`` is bound to ``nt_ingress`` in the top-level builds and asserts the arrival rule of the request queue section. ``nt_ingress_capture_check`` is bound to every capture unit and asserts that no field is armed after its last byte has passed. ``nt_ingress_parser_check`` is bound to every parser and asserts that the first two IP units never fire in one beat and that nothing is captured or armed outside the beats of a frame. ``nt_host_check`` is bound to ``nt_host_port`` and asserts the AXI4-Stream rules on both ports (data held while valid and not ready, ``tkeep`` full before the last word and contiguous on it), ``s_axis_tready`` low in reset and before initialization, the eop beat exactly 3 cycles after a frame's ``tlast``, and a transmit ``sop`` beat held with its ``meta`` until taken.
 
 Verification
 ============
