@@ -478,7 +478,7 @@ Three checks are made on every frame the transparent clock tests see on the line
      - no write into a full queue
      - reset in the first cycle; writes that keep the spans of a preemptable channel (8, 18 and 28 cycles for two, three and four); the head taken at any time and no later than 26 and 16 cycles after it was made
      - ``abc pdr``
-     - RUNTIME_DEPTH
+     - 32 to 65 s, 5 to 9 s
 
 The arbiter's 8-bit cycle counter is cut to a free value in every cycle of the ``ingress_arb`` jobs. That covers every count it can reach, and the pick depends on nothing else held in the arbiter, so the proof covers one cycle of its logic for all inputs. Without the cut, ``abc pdr`` took 191 s on the four-port build and had not finished the eight-port build after 9 minutes. A planted fault (aging at an age above ``ARB_AGE_LIMIT`` in place of at it) fails ``ingress_arb-ports4``, and a round robin that passes over the requester after each winner fails ``buf_arb-ports8``. Both faults were applied to copies.
 
