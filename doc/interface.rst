@@ -249,7 +249,7 @@ Ingress processing
 
 Each port has two receive channels, express and preemptable, and the host has one. Channel ``2p`` is the express channel of port ``p``, channel ``2p + 1`` its preemptable channel, and channel ``2 * NUM_PORTS`` the host. A preemptable frame arrives on the preemptable channel only while the port's MAC merge sublayer is enabled (see MAC merge sublayer); otherwise every frame of a port arrives on its express channel.
 
-The end of a frame of 64 bytes or more makes one request to the classification pipeline exactly five cycles (``RX_REQ_LATENCY``) after the cycle that holds its terminate character; the host channel makes its request five cycles after the cycle in which ``tlast`` is accepted. A channel queues up to three requests, two in the four-port build. This is enough because every request is picked no later than 26 cycles after it is made, 16 cycles in the four-port build, when every port's line keeps the receive gap of five bytes and ``MAX_FRAME`` is 64 or more. A frame dropped in reassembly makes its request when the drop is seen, at the SMD that drops it or at the link fault, so a port's requests can come 1 cycle apart or in the same cycle. A port still makes at most ceil(n / 10) + 1 requests in any n consecutive cycles. The requests of an express channel and of the host are at least 10 cycles apart, and any two, three and four consecutive requests of a preemptable channel span at least 8, 18 and 28 cycles. The pipeline takes one request a cycle and picks by these rules, in order:
+The end of a frame of 64 bytes or more makes one request to the classification pipeline exactly five cycles (``RX_REQ_LATENCY``) after the cycle that holds its terminate character; the host channel makes its request five cycles after the cycle in which ``tlast`` is accepted. A channel queues up to three requests, two in the four-port build. This is enough because every request is picked no later than 26 cycles after it is made, 16 cycles in the four-port build, when every port's line keeps the receive gap of five bytes. A frame dropped in reassembly makes its request when the drop is seen, at the SMD that drops it or at the link fault, so a port's requests can come 1 cycle apart or in the same cycle. A port still makes at most ceil(n / 10) + 1 requests in any n consecutive cycles. The requests of an express channel and of the host are at least 10 cycles apart, and any two, three and four consecutive requests of a preemptable channel span at least 8, 18 and 28 cycles. The pipeline takes one request a cycle and picks by these rules, in order:
 
 1. a request that has waited 16 cycles or more (``ARB_AGE_LIMIT``), oldest first;
 2. a request of an express channel, oldest first;

@@ -117,7 +117,7 @@ Cycle E below is the cycle of a channel's eop beat.
 Request queue
 -------------
 
-The queue holds three requests in a build of more than four ports and two in the four-port build (``REQ_QUEUE_DEPTH``), and it never refuses one. Every request is picked no later than 26 cycles after it is made (16 cycles with four ports), and the requests of one channel are spread so that the request after the ones already queued is written only once the oldest has left. The bound rests on the four steps below, for a line that keeps the receive rules of the interface reference (a start character in lane 0 or 4, at least five bytes from a terminate to the next start) and a ``MAX_FRAME`` of 64 or more.
+The queue holds three requests in a build of more than four ports and two in the four-port build (``REQ_QUEUE_DEPTH``), and it never refuses one. Every request is picked no later than 26 cycles after it is made (16 cycles with four ports), and the requests of one channel are spread so that the request after the ones already queued is written only once the oldest has left. The bound rests on the four steps below, for a line that keeps the receive rules of the interface reference (a start character in lane 0 or 4, at least five bytes from a terminate to the next start) and any ``MAX_FRAME``.
 
 .. list-table::
    :header-rows: 1
@@ -159,7 +159,7 @@ The SMD of a lane-0 start lies in lane 6 of the start word, and that of a lane-4
 Three facts about the line follow from the receive rules.
 
 * An mPacket that starts at position s and carries D frame bytes has its terminate at s + D + 12, and the next start is at s + D + 17 or later, rounded up to a multiple of 4. No line cycle holds bytes of two mPackets.
-* The mPackets of a frame that makes a request carry at least 60 frame bytes before its point. They therefore take at least 80 bytes from each start to the next one (77 rounded up for one mPacket, 60 + 2 × 17 for two or more), and the point lies at least 72 bytes after the frame's first start. The end of a whole frame of 64 bytes is the nearest case. A cut is later, because ``MAX_FRAME`` of 64 or more cuts at word 9 or later, and a drop follows a fragment of 64 frame bytes and its mCRC.
+* The mPackets of a frame that makes a request carry at least 60 frame bytes before its point. They therefore take at least 80 bytes from each start to the next one (77 rounded up for one mPacket, 60 + 2 × 17 for two or more), and the point lies at least 72 bytes after the frame's first start. The end of a whole frame of 64 bytes is the nearest case. A cut is later, because ``MAX_FRAME`` of 64 or more cuts at word 9 or later, and a drop follows a fragment of 64 frame bytes and its mCRC. A ``MAX_FRAME`` below 64 is taken up after the arrival rule.
 * The receiver holds one preemptable frame at a time. A new start fragment ends the frame before it, so the frames of a preemptable channel follow each other on the line.
 
 Arrival rule
@@ -170,6 +170,8 @@ Any k + 2 consecutive requests of a port, on either of its channels, span at lea
 Take requests r(0) to r(k + 1), with r(0) caused by a point in cycle b, so that r(0) is made in cycle b + 5. If r(0)'s frame ended or was cut by its own mPacket, cycle b lies in that mPacket, and of the frames of r(1) to r(k + 1) only the preemptable frame that is open can have a byte in cycle b or before. If r(0)'s frame was dropped, it was the open frame, and only the frame whose mPacket holds cycle b can have such a byte. In both cases at least k of these frames lie wholly after cycle b, so their first start is at 8b + 8 or later. By the second fact their mPackets take 80 bytes each from start to start, except the frame of the last of them, whose point lies at least 72 bytes after its own first start. The last point lies at 8b + 8 + 80(k - 1) + 72 or later, which is in cycle b + 10k or later, and r(k + 1) is made no earlier than r(0) + 10k.
 
 The same count gives the rule of each channel. An express channel's requests are at least 10 cycles apart, because the next express frame lies wholly after the cycle of the point before. The host channel's requests are at least 10 cycles apart, because a host frame of 60 bytes or more takes ten words with its prefix and ``s_axis`` takes one word a cycle. For a preemptable channel take four consecutive requests r(0) to r(3) with r(0) in cycle b + 5. The frames of r(2) and r(3) lie after the frame of r(1) by the third fact. When the frame of r(1) lies wholly after cycle b as well, r(1), r(2) and r(3) come at least 10, 20 and 30 cycles after r(0). Otherwise r(0) was the drop of the open frame at the SMD of r(1)'s start fragment, or a drop by fault just before that start, and the SMD lies at 8b + 2 or later. The frame of r(1) then ends at 8b + 68 or later (60 frame bytes, the FCS and the terminate after the SMD and the byte that follows it), the next frame starts at 8b + 76 or later, and its point and that of the frame after it lie at 8b + 148 and 8b + 228 or later. Two consecutive requests of a preemptable channel are therefore at least 8 cycles apart, three span at least 18 cycles and four at least 28.
+
+With ``MAX_FRAME`` below 64 the frame word that holds bytes 57 to 64 is already over the limit. A frame that makes a request on such a port is cut at that word, its eighth, or ends after a lane-4 start with its terminate in lanes 4 to 7 of the line word that holds the cut word's last byte. No frame stays open with 64 bytes, so no drop makes a request. A cut after a lane-0 start puts the point 71 bytes after the start, one byte before the terminate of a whole 64-byte frame, but that line word holds no ending character, so the mPacket runs into the next word. Either way the next start is at 8b + 12 or later, and the last point of the port count lies at 8b + 12 + 80(k - 1) + 71 or later, again in cycle b + 10k. Every request of a preemptable channel is then made by its own frame's mPacket, so its requests keep the spans of an express channel. The rule, the spans and the bound therefore hold for every ``MAX_FRAME``.
 
 Pick bound
 ^^^^^^^^^^
@@ -189,8 +191,6 @@ Queue depth
 A request made in cycle t is written into the queue in cycle t - 1. Let c(0) to c(D) be consecutive requests of a channel, D being the depth. The write of c(D) finds c(0) gone when c(0) was picked by cycle c(D) - 2, which the pick bound gives when B is at most the span from c(0) to c(D) less 2. The spans of four requests (eight ports, depth 3) are 30 cycles for the express and host channels and 28 for a preemptable channel, against B = 26. The spans of three requests (four ports, depth 2) are 20 and 18, against B = 16. The ``ingress_depth`` jobs of ``make formal`` check this step on ``nt_fifo`` itself: a channel that writes with the spans of a preemptable channel, and a head that is taken at any time but no later than B cycles after it was made, never writes into a full queue. With a pick bound one cycle longer both jobs find a write into a full queue.
 
 ``nt_ingress_check`` asserts that no request is written into a full queue in every test. ``nt_ingress_arrival_check`` is bound only in the top-level builds, because the ingress testbench drives its channels faster than any line. It asserts for every port that three consecutive requests span at least 10 cycles and four at least 20, and the spans of each channel: 10 cycles between requests of an express or host channel, and 8, 18 and 28 cycles for two, three and four requests of a preemptable channel.
-
-With ``MAX_FRAME`` of 56 to 63 a frame of 64 bytes is cut at its eighth word and makes its request one cycle before the terminate would. The rule then loses a cycle and the bound is not claimed.
 
 Host port
 =========
