@@ -154,7 +154,7 @@ A byte of the line is named by its position, eight times the cycle plus the lane
    * - the cycle after the terminate of a fragment that leaves its frame open while a fault is present
      - the open frame, dropped
 
-The SMD of a lane-0 start lies in lane 6 of the start word, and that of a lane-4 start in lane 2 of the next word. The last point is one cycle after the terminate because the frame is found open one cycle after the fragment's end. A dropped frame has delivered whole words only, so it makes a request only with 64 bytes or more.
+A frame is open from the end of a fragment with a valid mCRC to its next continuation. The SMD of a lane-0 start lies in lane 6 of the start word, and that of a lane-4 start in lane 2 of the next word. The last point is one cycle after the terminate because the frame is found open one cycle after the fragment's end. A dropped frame has delivered whole words only, so it makes a request only with 64 bytes or more.
 
 Three facts about the line follow from the receive rules.
 
