@@ -49,7 +49,7 @@ Weaknesses
    * - Simulator builds under heavy load
      - A build of the second simulator once ended without its executable and with exit status 0 while three full test runs shared the machine, so its test failed on the missing file. ``tools/sim2_verilate`` runs such a build once more; the cause in the simulator's build self-check is not known.
    * - Channel request queue
-     - The queue depth (three requests, two in the four-port build) rests on two proved lemmas and two hand arguments. ``make formal`` proves the pick properties of the arbiter (``ingress_arb`` jobs) and that a queue of that depth never overflows under the pick bound and the spans of a preemptable channel (``ingress_depth`` jobs). The arrival rule of the ports, reassembly drops included, is argued from the receive MAC and the reassembly rules, and the pick bound of 26 and 16 cycles is counted from it and the pick properties, both in the ingress unit document. No tool checks those two. ``nt_ingress_arrival_check`` asserts the arrival rule in the top-level tests, and ``nt_ingress_check`` asserts that no queue overflows in every test.
+     - The queue depth (three requests, two in the four-port build) rests on two proved lemmas and two hand arguments. ``make formal`` proves the pick properties of the arbiter (``ingress_arb`` jobs) and that a queue of that depth never overflows under the pick bound and the spans of a preemptable channel (``ingress_depth`` jobs). The arrival rule of the ports, reassembly drops included, is argued from the receive MAC and the reassembly rules, and the pick bound of 26 and 16 cycles is counted from it and the pick properties, both in the ingress unit document. No tool checks those two. ``nt_ingress_arrival_check`` asserts the arrival rule for three and four requests of a port, and the spans of each channel, in the top-level tests, and ``nt_ingress_check`` asserts that no queue overflows in every test.
    * - Cell write bound
      - The bound of 16 cycles from a cell's push to its write, on which the cell FIFO depth rests, is asserted and measured (14 cycles with every channel ending in one cycle, ``make test-buffer``), not proved. ``make formal`` proves only that a bank grants an offered cell within 16 cycles; a cell further back waits for the cells ahead of it, and the bank load is not part of any proof.
    * - Transmit gap after a short last cell

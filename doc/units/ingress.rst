@@ -125,7 +125,7 @@ The queue holds three requests in a build of more than four ports and two in the
    * - Step
      - Rests on
    * - arrival rule of a port and of a channel
-     - the receive MAC and the reassembly rules as built, argued below; ``nt_ingress_arrival_check`` asserts it in the top-level tests
+     - the receive MAC and the reassembly rules as built, argued below; in the top-level tests ``nt_ingress_arrival_check`` asserts the spans of three and four requests of a port and the spans of each channel
    * - pick properties of the arbiter
      - ``make formal``, jobs ``ingress_arb-ports8`` and ``ingress_arb-ports4``
    * - pick bound of 26 and 16 cycles
