@@ -482,7 +482,7 @@ Three checks are made on every frame the transparent clock tests see on the line
 
 The arbiter's 8-bit cycle counter is cut to a free value in every cycle of the ``ingress_arb`` jobs. That covers every count it can reach, and the pick depends on nothing else held in the arbiter, so the proof covers one cycle of its logic for all inputs. Without the cut, ``abc pdr`` took 191 s on the four-port build and had not finished the eight-port build after 9 minutes. A planted fault (aging at an age above ``ARB_AGE_LIMIT`` in place of at it) fails ``ingress_arb-ports4``, and a round robin that passes over the requester after each winner fails ``buf_arb-ports8``. Both faults were applied to copies.
 
-These proofs are lemmas under two bounds of the buffer and ingress units. The wait of a cell offered to a bank is not proved as a whole. The request queue depth follows from the pick properties, the arrival rule of the ports and the count of the ingress unit document (section Request queue), which give a pick bound of 26 cycles (eight ports) and 16 cycles (four ports), and from the ``ingress_depth`` jobs, which take that bound and the spans of a preemptable channel as assumptions. The arrival rule and the count are argued by hand, not by a tool. A pick bound one cycle longer fails both ``ingress_depth`` jobs, applied to a copy of the job file. A proof of the queues and the arbiter together was tried before the arrival rule was known and did not finish (pdr ran 15 minutes on the four-port build without an answer), and it has been removed. ``nt_buf_bank_check`` asserts the bank write properties in every simulation. Of the pick properties only the one-hot pick, the valid pick and the pick in every cycle with a request are asserted in simulation (``nt_classify_arb_check``), and ``nt_ingress_arrival_check`` asserts the arrival rule in the top-level tests.
+These proofs are lemmas under two bounds of the buffer and ingress units. The wait of a cell offered to a bank is not proved as a whole. The request queue depth follows from the pick properties, the arrival rule of the ports and the count of the ingress unit document (section Request queue), which give a pick bound of 26 cycles (eight ports) and 16 cycles (four ports), and from the ``ingress_depth`` jobs, which take that bound and the spans of a preemptable channel as assumptions. The arrival rule and the count are argued by hand, not by a tool. A pick bound one cycle longer fails both ``ingress_depth`` jobs, applied to a copy of the job file. A proof of the queues and the arbiter together was tried before the arrival rule was known and did not finish (pdr ran 15 minutes on the four-port build without an answer), and it has been removed. ``nt_buf_bank_check`` asserts the bank write properties in every simulation. Of the pick properties only the one-hot pick, the valid pick and the pick in every cycle with a request are asserted in simulation (``nt_classify_arb_check``), and ``nt_ingress_arrival_check`` asserts the arrival rule for three and four requests of a port, and the spans of each channel, in the top-level tests.
    * - Test
      - What it checks
      - Cases
