@@ -552,6 +552,7 @@ void Bench::on_gmii_frame(const GmiiReceived &received) {
     error(where + ": " + why);
     return;
   }
+  model.delivered(matched);
   Delivery delivery;
   delivery.expected = matched;
   delivery.start_cycle = received.start_cycle;
@@ -615,6 +616,7 @@ void Bench::on_host_frame(const HostRxFrame &received) {
   if (received.word0 != word0 || received.word1 != word1)
     error(where + ": frame " + std::to_string(matched.id) + " prefix " + hex(received.word0) + " " +
           hex(received.word1) + ", expected " + hex(word0) + " " + hex(word1));
+  model.delivered(matched);
   Delivery delivery;
   delivery.expected = matched;
   delivery.start_cycle = received.end_cycle;

@@ -106,7 +106,9 @@ void GmiiDriver::drive(uint64_t cycle, uint64_t &data, uint8_t &control) {
       sent.id = c.id;
       sent.port = port;
       sent.start_cycle = cycle;
+      sent.start_lane = lane;
       open_.push_back(sent);
+      if (on_start) on_start(sent);
     }
     if (c.event & EVENT_LAST) {
       for (auto &sent : open_)

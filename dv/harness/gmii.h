@@ -51,6 +51,7 @@ struct GmiiSent {
   uint64_t id = 0;
   int port = 0;
   uint64_t start_cycle = 0;
+  int start_lane = 0;
   uint64_t last_byte_cycle = 0;
   uint64_t end_cycle = 0;
 };
@@ -59,6 +60,8 @@ class GmiiDriver {
  public:
   int port = 0;
   std::function<void(const GmiiSent &)> on_end;
+  // called in the cycle of the start character, with the start cycle and lane filled in
+  std::function<void(const GmiiSent &)> on_start;
 
   void send(const GmiiFrame &frame);
   void drive(uint64_t cycle, uint64_t &data, uint8_t &control);

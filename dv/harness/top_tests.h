@@ -18,5 +18,6 @@ const std::vector<TopTest> &top_egress_tests();
 const std::vector<TopTest> &top_stream_tests();
 const std::vector<TopTest> &top_busy_bank_tests();
 const std::vector<TopTest> &top_tc_tests();
+const std::vector<TopTest> &top_buffer_tests();
 
 }  // namespace nt

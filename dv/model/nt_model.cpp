@@ -130,6 +130,7 @@ void Model::reset() {
   set_written_.assign(MAC_SETS, 0);
   pending_learns_.clear();
   stream.reset();
+  if (buffer) buffer->reset();
   for (auto &port : expected)
     for (auto &queue : port) queue.clear();
   expected_total = 0;
@@ -321,12 +322,18 @@ void Model::receive(const RxFrame &frame) {
   // under 64 bytes: counted by the first rule that applies, and no request
   int error = rx_error(frame);
   bool short_frame = frame.port == HOST_PORT ? error == RX_RUNT : frame.wire_length < 64;
+  if (frame.aborted) short_frame = frame.data.size() < MIN_STORED_LENGTH;
+  if (short_frame && frame.aborted) return;
   if (short_frame) {
     counters_[frame.port][error]++;
     return;
   }
 
   int channel = frame.port == HOST_PORT ? 2 * num_ports_ : 2 * frame.port + (frame.preemptable ? 1 : 0);
+  if (buffer) {
+    uint32_t cells = static_cast<uint32_t>((frame.data.size() + CELL_BYTES - 1) / CELL_BYTES);
+    buffer->receive(frame.id, channel, cells, frame.end_cycle);
+  }
   Request request;
   request.made = frame.end_cycle + RX_REQ_LATENCY;
   request.channel = channel;
@@ -384,6 +391,7 @@ void Model::pick(uint64_t cycle) {
   pending_--;
   stream.note_pick(cycle);
   decide(request.frame, cycle);
+  if (buffer) buffer->verdict(request.frame.id);
 }
 
 MacEntry *Model::find_entry(uint64_t mac, int vid) {
@@ -464,8 +472,9 @@ void Model::apply_learns(uint64_t slot) {
 }
 
 bool Model::admit(int port, int traffic_class, uint32_t cells) const {
-  // limit: the class, port and pool counts are taken as empty, which holds at the light loads of the tests
   const PortConfig &config = ports_[port];
+  if (buffer) return buffer->admit_copy(port, traffic_class, config, pool_cells_, headroom_cells_);
+  // limit: the class, port and pool counts are taken as empty, which holds at the light loads of the tests
   int64_t n = cells;
   int64_t pool_limit = static_cast<int64_t>(TOTAL_CELLS) - headroom_cells_;
   if (n > pool_limit) return false;
@@ -554,6 +563,7 @@ void Model::enqueue(const RxFrame &frame, const ParsedFrame &parsed, int destina
   // model choice: a port in link fault is otherwise idle, so a copy reaches the head of its queue at once
   if (link_fault_[destination]) {
     counters_[destination][DROP_LINK]++;
+    if (buffer) buffer->delivered(out.id, destination);
     return;
   }
   counters_[destination][TX_FRAMES]++;
@@ -567,6 +577,9 @@ void Model::decide(const RxFrame &frame, uint64_t pick_cycle) {
   int port = frame.port;
   const PortConfig &config = ports_[port];
   auto &count = counters_[port];
+
+  // a frame dropped in reassembly takes its slot and counts nothing here
+  if (frame.aborted) return;
 
   int error = rx_error(frame);
   if (error >= 0) {
@@ -595,10 +608,12 @@ void Model::decide(const RxFrame &frame, uint64_t pick_cycle) {
       count[DROP_NO_DEST]++;
       return;
     }
+    if (buffer) buffer->begin_admission(frame.id);
     for (int destination = 0; destination < MASK_BITS; destination++) {
       if (mask & (1u << destination))
         enqueue(frame, parsed, destination, vid, priority, dei, reason, pick_cycle, directed, refused, outcome);
     }
+    if (buffer) buffer->end_admission();
     if (refused) count[DROP_ADMISSION]++;
   };
 
@@ -669,6 +684,10 @@ void Model::decide(const RxFrame &frame, uint64_t pick_cycle) {
   if (outcome.hit) mask |= outcome.record.split;
   mask &= existing_mask() & vlan_table_[vid].member & ~(1u << port);
   finish(mask, reason);
+}
+
+void Model::delivered(const TxFrame &frame) {
+  if (buffer) buffer->delivered(frame.id, frame.port);
 }
 
 // entries past two aging periods are gone, and one written with its hit flag clear past one

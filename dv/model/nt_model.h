@@ -6,6 +6,7 @@
 #include <string>
 #include <vector>
 
+#include "nt_model_buffer.h"
 #include "nt_model_stream.h"
 #include "nt_model_tc.h"
 
@@ -157,6 +158,8 @@ struct RxFrame {
   bool no_buffer = false;
   bool preemptable = false;
   int fragments = 1;
+  // dropped in reassembly: `end_cycle` is the cycle of the delimiter that dropped it
+  bool aborted = false;
 
   // host prefix
   uint16_t directed_mask = 0;
@@ -268,6 +271,11 @@ class Model {
   bool egress_matches(const TxFrame &frame, uint64_t start_cycle, const std::vector<uint8_t> &data) const;
   uint64_t residence(const TxFrame &frame, uint64_t start_cycle) const;
   ElapsedCount elapsed;
+
+  // a copy read whole by its port, which frees its cells in the buffer model
+  void delivered(const TxFrame &frame);
+  // follows buffer occupancy for admission when set; otherwise the counts are taken as empty
+  BufferModel *buffer = nullptr;
 
   uint64_t counter(int port, int n) const { return counters_[port][n]; }
   void add_count(int port, int n, uint64_t amount = 1) { counters_[port][n] += amount; }

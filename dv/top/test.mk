@@ -112,6 +112,9 @@ $(eval $(call top_test,express_busy_banks,default,express_busy_banks,71,2400))
 $(eval $(call top_test,stats,default,stats,72,2400))
 $(eval $(call top_test,no_buffer,default,no_buffer,73,2400))
 
+# bank admission and reassembly drops
+$(eval $(call top_test,bank_admission,default,bank_admission,81,2400))
+
 # one-step transparent clock
 $(eval $(call top_test,tc,default,tc,71,900))
 $(eval $(call top_test,tc_s4,default,tc_s4,72,900))
