@@ -114,6 +114,7 @@ $(eval $(call top_test,no_buffer,default,no_buffer,73,2400))
 
 # bank admission and reassembly drops
 $(eval $(call top_test,bank_admission,default,bank_admission,81,2400))
+$(eval $(call top_test,reassembly_drops,default,reassembly_drops,82,2400))
 
 # one-step transparent clock
 $(eval $(call top_test,tc,default,tc,71,900))

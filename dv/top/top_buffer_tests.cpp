@@ -15,7 +15,7 @@ namespace nt {
 namespace {
 
 constexpr int FCS_BYTES = 4;
-constexpr uint64_t DRAIN_LIMIT = 200000;
+constexpr uint64_t DRAIN_LIMIT = 80000;
 constexpr int NUM_BANKS = NUM_PORTS / 2;
 
 uint64_t next_payload_id = 0x7000000;
@@ -80,15 +80,22 @@ constexpr int SHORT_LENGTH = 64;
 constexpr int LONG_LENGTH = 1924;
 constexpr int LONG_CELLS = 60;
 constexpr int IMBALANCE_ROUNDS = 750;
-constexpr int LONG_BEYOND_LIMIT = 56;
+// beyond the last admitted long frame; more than the frames that fit in bank 0's own free cells
+constexpr int LONG_BEYOND_LIMIT = 96;
+// long frames a port sends to the skewed ports while the other ports drain their short frames
+constexpr int LONG_SKEWED_FIRST = 40;
 constexpr uint32_t RESET_HEADROOM = 4096;
+constexpr uint64_t PROBE_LIMIT = 5000;
+
+const std::vector<int> skewed_ports = {0, 1, 4, 5};
+const std::vector<int> other_ports = {2, 3, 6, 7};
 
 int cells_of(int length_with_fcs) {
   return (length_with_fcs - FCS_BYTES + static_cast<int>(CELL_BYTES) - 1) / static_cast<int>(CELL_BYTES);
 }
 
 // the held port of a two-cell frame by its first bank: frames that start in the first or the last bank hold
-// a cell of bank 0 and go to ports 0, 1, 4 and 5; the others hold none and go to ports 2, 3, 6 and 7
+// a cell of bank 0 and go to the skewed ports; the others hold none and go to the other ports
 int short_destination(int from, int first_bank) {
   static const int lower_half[NUM_BANKS] = {4, 6, 7, 5};
   static const int upper_half[NUM_BANKS] = {0, 2, 3, 1};
@@ -114,12 +121,32 @@ void compare_drop_counters(Bench &bench, const char *when) {
   }
 }
 
+// long frames for every sender: first to the skewed ports only, then weighted toward the other ports so that
+// every port has about the same to send once released
+std::vector<std::vector<int>> long_destinations(int total) {
+  int per_sender = total / NUM_PORTS;
+  std::vector<std::vector<int>> plan(NUM_PORTS);
+  std::vector<int> skewed_count(NUM_PORTS, 0), other_count(NUM_PORTS, 0);
+  for (int from = 0; from < NUM_PORTS; from++) {
+    for (int k = 0; k < per_sender; k++) {
+      // one of every seven later frames goes to a skewed port, whose short frames take the rest of its time
+      bool skewed = k < LONG_SKEWED_FIRST || (k - LONG_SKEWED_FIRST) % 7 == 0;
+      const std::vector<int> &ports = skewed ? skewed_ports : other_ports;
+      int &count = skewed ? skewed_count[from] : other_count[from];
+      int to = ports[static_cast<size_t>(count++) % ports.size()];
+      if (to == from) to = ports[static_cast<size_t>(count++) % ports.size()];
+      plan[from].push_back(to);
+    }
+  }
+  return plan;
+}
+
 void test_bank_admission(Bench &bench) {
   if (NUM_PORTS != 8) bench.fatal("bank admission: the traffic plan needs the eight-port build");
   start(bench);
   BufferModel buffer(NUM_PORTS);
   bench.model.buffer = &buffer;
-  std::vector<int> all_ports, skewed_ports = {0, 1, 4, 5}, other_ports = {2, 3, 6, 7};
+  std::vector<int> all_ports;
   for (int port = 0; port < NUM_PORTS; port++) all_ports.push_back(port);
 
   // every port sends two-cell frames in step with the others, so the banks lose four cells each a round and
@@ -143,43 +170,48 @@ void test_bank_admission(Bench &bench) {
                 std::to_string(buffer.open_choices) + " choices without a tie)");
   report_banks(bench, "short frames held");
 
-  // the frames without a cell of bank 0 leave, so bank 0 holds twice what banks 1 and 3 hold and bank 2 none
+  // the frames without a cell of bank 0 leave while the long frames start toward the skewed ports, which
+  // leaves bank 0 with twice what banks 1 and 3 hold and bank 2 with none; long frames then fill every bank
+  // evenly until bank 0 reaches its limit, with the pool far from its own and bank 0 still holding free cells
+  const uint32_t skewed_frames = static_cast<uint32_t>(IMBALANCE_ROUNDS * NUM_PORTS / 2);
+  const uint32_t skewed_banks[NUM_BANKS] = {skewed_frames, skewed_frames / 2, 0, skewed_frames / 2};
+  const uint32_t limit = buffer.bank_limit(RESET_HEADROOM);
+  const int per_bank = LONG_CELLS / NUM_BANKS;
+  const int admitted = static_cast<int>((limit - skewed_banks[0]) / per_bank);
+  const int long_frames = (admitted + LONG_BEYOND_LIMIT + NUM_PORTS - 1) / NUM_PORTS * NUM_PORTS;
+  const uint32_t pool_at_limit = 2 * skewed_frames + static_cast<uint32_t>(admitted * LONG_CELLS);
+  printf("bank admission: bank limit %u, %d of %d long frames fit with bank 0 at %u, pool then %u of %u\n", limit,
+         admitted, long_frames, skewed_banks[0] + static_cast<uint32_t>(admitted * per_bank), pool_at_limit,
+         TOTAL_CELLS - RESET_HEADROOM);
+  if (cells_of(LONG_LENGTH) != LONG_CELLS) bench.fatal("bank admission: long frame length");
+  std::vector<std::vector<int>> destinations = long_destinations(long_frames);
+  for (int k = 0; k < long_frames / NUM_PORTS; k++)
+    for (int from = 0; from < NUM_PORTS; from++)
+      bench.send(from, line_frame(unicast(from, destinations[from][static_cast<size_t>(k)], LONG_LENGTH)));
+  uint64_t released = bench.cycle;
   hold_ports(bench, other_ports, false);
   drain_ports(bench, other_ports, DRAIN_LIMIT);
   hold_ports(bench, other_ports, true);
-  report_banks(bench, "skewed frames held");
-  const uint32_t skewed_frames = static_cast<uint32_t>(IMBALANCE_ROUNDS * NUM_PORTS / 2);
-  const uint32_t expected_banks[NUM_BANKS] = {skewed_frames, skewed_frames / 2, 0, skewed_frames / 2};
-  for (int bank = 0; bank < NUM_BANKS; bank++)
-    if (buffer.bank_count(bank) != expected_banks[bank])
-      bench.error("bank admission: model bank " + std::to_string(bank) + " holds " +
-                  std::to_string(buffer.bank_count(bank)) + " cells, the plan " + std::to_string(expected_banks[bank]));
+  printf("bank admission: the other ports' short frames left in %llu cycles\n",
+         static_cast<unsigned long long>(bench.cycle - released));
+  for (int from = 0; from < NUM_PORTS; from++)
+    for (int port : other_ports)
+      if (bench.model.counter(port, TX_FRAMES) != static_cast<uint64_t>(IMBALANCE_ROUNDS))
+        bench.error("bank admission: a long frame reached port " + std::to_string(port) + " before it was held again");
 
-  // long frames to every port fill the banks evenly until bank 0 reaches its limit; the pool is then far
-  // from its own, and bank 0 still has free cells for the frames being received
-  const uint32_t limit = buffer.bank_limit(RESET_HEADROOM);
-  const int per_bank = LONG_CELLS / NUM_BANKS;
-  const int admitted = static_cast<int>((limit - expected_banks[0]) / per_bank);
-  const int long_frames = admitted + LONG_BEYOND_LIMIT;
-  const uint32_t pool_at_limit = 2 * skewed_frames + static_cast<uint32_t>(admitted * LONG_CELLS);
-  printf("bank admission: bank limit %u, %d of %d long frames fit with bank 0 at %u, pool then %u of %u\n", limit,
-         admitted, long_frames, expected_banks[0] + static_cast<uint32_t>(admitted * per_bank), pool_at_limit,
-         TOTAL_CELLS - RESET_HEADROOM);
-  if (cells_of(LONG_LENGTH) != LONG_CELLS) bench.fatal("bank admission: long frame length");
-  std::vector<int> sent_by(NUM_PORTS, 0);
-  for (int k = 0; k < long_frames; k++) {
-    int from = k % NUM_PORTS;
-    int to = (from + 1 + sent_by[from] % (NUM_PORTS - 1)) % NUM_PORTS;
-    sent_by[from]++;
-    bench.send(from, line_frame(unicast(from, to, LONG_LENGTH)));
-  }
   wait_picked(bench);
   report_banks(bench, "long frames held");
+  for (int bank = 0; bank < NUM_BANKS; bank++) {
+    uint32_t expected = skewed_banks[bank] + static_cast<uint32_t>(admitted * per_bank);
+    if (buffer.bank_count(bank) != expected)
+      bench.error("bank admission: model bank " + std::to_string(bank) + " holds " +
+                  std::to_string(buffer.bank_count(bank)) + " cells, the plan " + std::to_string(expected));
+  }
   uint64_t refused = 0;
   for (int port = 0; port < NUM_PORTS; port++) refused += bench.model.counter(port, DROP_ADMISSION);
-  if (refused != static_cast<uint64_t>(LONG_BEYOND_LIMIT))
+  if (refused != static_cast<uint64_t>(long_frames - admitted))
     bench.error("bank admission: the model refuses " + std::to_string(refused) + " long frames, the plan " +
-                std::to_string(LONG_BEYOND_LIMIT));
+                std::to_string(long_frames - admitted));
   compare_drop_counters(bench, "ports held");
 
   // released, every admitted frame leaves whole and in order, and the counts return to zero
@@ -187,15 +219,15 @@ void test_bank_admission(Bench &bench) {
   bench.drain(DRAIN_LIMIT);
   if (buffer.pool() != 0) bench.error("bank admission: model pool holds " + std::to_string(buffer.pool()) + " cells");
 
-  // a headroom that leaves 15 cells a bank and a pool of 60 admits a 60-cell frame only into empty counts,
-  // and refuses a 61-cell frame
+  // a headroom that leaves 15 cells a bank and a pool of 60 refuses a 61-cell frame, and admits a 60-cell
+  // frame only into empty counts
   const uint32_t tight_headroom = TOTAL_CELLS - static_cast<uint32_t>(LONG_CELLS);
   bench.write(reg::HEADROOM_CELLS, tight_headroom);
   printf("bank admission: headroom %u leaves a bank limit of %u\n", tight_headroom, buffer.bank_limit(tight_headroom));
   bench.send(1, line_frame(unicast(1, 2, LONG_LENGTH + static_cast<int>(CELL_BYTES))));
   bench.run(400);
   bench.send(1, line_frame(unicast(1, 2, LONG_LENGTH)));
-  bench.drain(DRAIN_LIMIT);
+  bench.drain(PROBE_LIMIT);
   bench.write(reg::HEADROOM_CELLS, RESET_HEADROOM);
 
   bench.check_counters();
@@ -203,11 +235,169 @@ void test_bank_admission(Bench &bench) {
   bench.model.buffer = nullptr;
 }
 
+// reassembly drops right after express frames
+
+constexpr int PREEMPTABLE_PCP = 1;
+constexpr int OPEN_FRAME_LENGTH = 300;
+// data bytes of the start fragment that stays open, a multiple of 8
+constexpr size_t OPEN_FRAGMENT_BYTES = 64;
+// a lane-4 start after the open fragment, so the express terminate falls in lane 3
+constexpr int EXPRESS_LENGTH = 71;
+constexpr int WHOLE_LENGTH = 64;
+constexpr int HOST_LENGTH = 60;
+constexpr int ALIGNED_ROUNDS = 48;
+constexpr int OFFSET_ROUNDS = 48;
+constexpr int OFFSET_PHASES = 3;
+constexpr int ROUND_CYCLES = 31;
+
+// what a port's driver does at each start character, in the order the mPackets were queued
+struct StartAction {
+  bool drops_open_frame = false;
+  RxFrame dropped;
+  bool express = false;
+};
+
+struct DropPlan {
+  std::vector<std::deque<StartAction>> actions;
+  std::vector<int> frame_number;
+  std::vector<uint64_t> last_end;
+  uint64_t drops = 0;
+  // rounds whose drop request falls one cycle after the express frame's
+  uint64_t adjacent = 0;
+  uint64_t next_dropped_id = 1ull << 40;
+};
+
+GmiiFrame minimum_gap(GmiiFrame frame) {
+  frame.gap = MIN_RX_GAP;
+  frame.gap_mode = GapMode::MINIMUM;
+  return frame;
+}
+
+std::vector<uint8_t> tagged(int from, int to, int length_with_fcs, int pcp) {
+  return udp_frame(station_mac(to), station_mac(from), length_with_fcs - FCS_BYTES, next_payload_id++,
+                   {VlanTag{TPID_CTAG, pcp, 0, 1}});
+}
+
+// one round of a port: a start fragment left open, an express frame, and a new start fragment sent whole
+// whose delimiter drops the open frame a cycle after the express frame's terminate
+void queue_round(Bench &bench, DropPlan &plan, int port) {
+  int to = (port + 1) % NUM_PORTS;
+
+  std::vector<uint8_t> open = tagged(port, to, OPEN_FRAME_LENGTH, PREEMPTABLE_PCP);
+  std::vector<MmPacket> open_packets = mm_fragments(open, {OPEN_FRAGMENT_BYTES}, plan.frame_number[port]++);
+  bench.send_raw(port, minimum_gap(open_packets[0].line));
+  plan.actions[port].push_back(StartAction());
+
+  bench.send(port, minimum_gap(line_frame(unicast(port, to, EXPRESS_LENGTH))));
+  StartAction express;
+  express.express = true;
+  plan.actions[port].push_back(express);
+
+  StartAction drop;
+  drop.drops_open_frame = true;
+  drop.dropped.id = plan.next_dropped_id++;
+  drop.dropped.port = port;
+  drop.dropped.preemptable = true;
+  drop.dropped.aborted = true;
+  drop.dropped.data.assign(open.begin(), open.begin() + static_cast<long>(OPEN_FRAGMENT_BYTES));
+  drop.dropped.wire_length = static_cast<uint32_t>(OPEN_FRAGMENT_BYTES);
+  plan.actions[port].push_back(drop);
+  std::vector<uint8_t> whole = tagged(port, to, WHOLE_LENGTH, PREEMPTABLE_PCP);
+  std::vector<MmPacket> whole_packets = mm_fragments(whole, {}, plan.frame_number[port]++);
+  whole_packets[0].line = minimum_gap(whole_packets[0].line);
+  bench.send_preemptable(port, whole, whole_packets);
+}
+
+void host_stream(Bench &bench, int frames) {
+  for (int k = 0; k < frames; k++) {
+    HostTxFrame frame;
+    int to = k % NUM_PORTS;
+    frame.directed_mask = static_cast<uint16_t>(1u << to);
+    frame.data = udp_frame(station_mac(to), station_mac(HOST_PORT), HOST_LENGTH, next_payload_id++);
+    bench.send_host(frame);
+  }
+}
+
+void test_reassembly_drops(Bench &bench) {
+  start(bench);
+  for (int port = 0; port < NUM_PORTS; port++) {
+    bench.write(reg::port(port, reg::PREEMPT_CLASSES), 0);
+    bench.write(reg::mm(port, reg::MM_CTRL), mm::PREEMPT_ENABLE | mm::VERIFY_DISABLE);
+  }
+
+  DropPlan plan;
+  plan.actions.resize(NUM_PORTS);
+  plan.frame_number.assign(NUM_PORTS, 0);
+  plan.last_end.assign(NUM_PORTS, 0);
+  std::vector<std::function<void(const GmiiSent &)>> previous_end(NUM_PORTS);
+  for (int port = 0; port < NUM_PORTS; port++) {
+    // the drop reaches the channel with the delimiter, which a lane-4 start puts in the next word
+    bench.drivers[port].on_start = [&bench, &plan, port](const GmiiSent &sent) {
+      if (plan.actions[port].empty()) return;
+      StartAction action = plan.actions[port].front();
+      plan.actions[port].pop_front();
+      if (!action.drops_open_frame) return;
+      RxFrame dropped = action.dropped;
+      uint64_t delimiter_cycle = sent.start_cycle + (sent.start_lane == 0 ? 0 : 1);
+      dropped.start_cycle = delimiter_cycle;
+      dropped.end_cycle = delimiter_cycle;
+      bench.model.receive(dropped);
+      bench.egress.receive_fault(port, MM_ASSEMBLY_ERR);
+      plan.drops++;
+      if (delimiter_cycle == plan.last_end[port] + 1) plan.adjacent++;
+    };
+    previous_end[port] = bench.drivers[port].on_end;
+    bench.drivers[port].on_end = [&plan, &previous_end, port](const GmiiSent &end) {
+      plan.last_end[port] = end.end_cycle;
+      previous_end[port](end);
+    };
+  }
+  bench.host_in.valid_probability = 1.0;
+
+  // every port at once, rounds back to back, with host frames ten cycles apart
+  for (int round = 0; round < ALIGNED_ROUNDS; round++)
+    for (int port = 0; port < NUM_PORTS; port++) queue_round(bench, plan, port);
+  host_stream(bench, ALIGNED_ROUNDS * ROUND_CYCLES / 10);
+  bench.settle(DRAIN_LIMIT);
+  printf("reassembly drops, aligned: %llu drops, %llu a cycle after their port's express frame\n",
+         static_cast<unsigned long long>(plan.drops), static_cast<unsigned long long>(plan.adjacent));
+
+  // the same rounds with each port started at its own offset within a round
+  std::uniform_int_distribution<int> offset_of(0, ROUND_CYCLES - 1);
+  for (int phase = 0; phase < OFFSET_PHASES; phase++) {
+    std::vector<int> offset(NUM_PORTS);
+    for (int &value : offset) value = offset_of(bench.random);
+    host_stream(bench, OFFSET_ROUNDS * ROUND_CYCLES / 10);
+    for (int t = 0; t < ROUND_CYCLES; t++) {
+      for (int port = 0; port < NUM_PORTS; port++)
+        if (offset[port] == t)
+          for (int round = 0; round < OFFSET_ROUNDS; round++) queue_round(bench, plan, port);
+      bench.tick();
+    }
+    bench.settle(DRAIN_LIMIT);
+  }
+  uint64_t rounds = static_cast<uint64_t>(NUM_PORTS) * (ALIGNED_ROUNDS + OFFSET_PHASES * OFFSET_ROUNDS);
+  printf("reassembly drops: %llu drops in %llu rounds, %llu a cycle after their port's express frame\n",
+         static_cast<unsigned long long>(plan.drops), static_cast<unsigned long long>(rounds),
+         static_cast<unsigned long long>(plan.adjacent));
+  if (plan.drops != rounds) bench.error("reassembly drops: fewer drops than rounds");
+  if (plan.adjacent != rounds) bench.error("reassembly drops: not every drop a cycle after its express frame");
+
+  bench.drain(DRAIN_LIMIT);
+  bench.check_counters();
+  bench.check_timestamps();
+  for (int port = 0; port < NUM_PORTS; port++) {
+    bench.drivers[port].on_start = nullptr;
+    bench.drivers[port].on_end = previous_end[port];
+  }
+}
+
 }  // namespace
 
 const std::vector<TopTest> &top_buffer_tests() {
   static const std::vector<TopTest> tests = {
       {"bank_admission", test_bank_admission, 400000},
+      {"reassembly_drops", test_reassembly_drops, 200000},
   };
   return tests;
 }
