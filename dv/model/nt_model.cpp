@@ -125,6 +125,8 @@ void Model::reset() {
   elapsed.reset(time_increment_);
 
   channels_.assign(2 * num_ports_ + 1, std::deque<Request>());
+  arbitration.max_depth.assign(channels_.size(), 0);
+  arbitration.max_wait = 0;
   next_pick_cycle_ = 0;
   pending_ = 0;
   set_written_.assign(MAC_SETS, 0);
@@ -364,6 +366,15 @@ void Model::advance(uint64_t cycle) {
   }
 }
 
+// requests held at the end of a cycle: each is written a cycle before it is made and leaves when picked
+void Model::note_depth(uint64_t cycle) {
+  for (size_t channel = 0; channel < channels_.size(); channel++) {
+    size_t depth = 0;
+    for (const Request &request : channels_[channel]) depth += request.made <= cycle + 1;
+    arbitration.max_depth[channel] = std::max(arbitration.max_depth[channel], depth);
+  }
+}
+
 void Model::pick(uint64_t cycle) {
   int chosen = -1;
   int chosen_rule = 4;
@@ -385,9 +396,14 @@ void Model::pick(uint64_t cycle) {
       chosen_made = head.made;
     }
   }
-  if (chosen < 0) return;
+  if (chosen < 0) {
+    note_depth(cycle);
+    return;
+  }
   Request request = channels_[chosen].front();
   channels_[chosen].pop_front();
+  note_depth(cycle);
+  arbitration.max_wait = std::max(arbitration.max_wait, cycle - request.made);
   pending_--;
   stream.note_pick(cycle);
   decide(request.frame, cycle);

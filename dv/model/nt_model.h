@@ -277,6 +277,13 @@ class Model {
   // follows buffer occupancy for admission when set; otherwise the counts are taken as empty
   BufferModel *buffer = nullptr;
 
+  // request queue use as the arbitration sees it, since reset
+  struct ArbitrationStats {
+    std::vector<size_t> max_depth;
+    uint64_t max_wait = 0;
+  };
+  ArbitrationStats arbitration;
+
   uint64_t counter(int port, int n) const { return counters_[port][n]; }
   void add_count(int port, int n, uint64_t amount = 1) { counters_[port][n] += amount; }
   int num_ports() const { return num_ports_; }
@@ -311,6 +318,7 @@ class Model {
   };
 
   void pick(uint64_t cycle);
+  void note_depth(uint64_t cycle);
   void decide(const RxFrame &frame, uint64_t pick_cycle);
   void learn(const RxFrame &frame, const ParsedFrame &parsed, int vid, uint64_t pick_cycle, bool dropped);
   MacEntry *find_entry(uint64_t mac, int vid);

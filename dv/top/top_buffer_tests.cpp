@@ -45,11 +45,10 @@ void hold_ports(Bench &bench, const std::vector<int> &ports, bool hold) {
   }
 }
 
-// until every frame toward `ports` has left and their lines are idle
+// until every frame queued toward `ports` has left and their lines are idle
 void drain_ports(Bench &bench, const std::vector<int> &ports, uint64_t limit) {
   uint64_t started = bench.cycle;
   auto busy = [&]() {
-    if (!bench.traffic_idle()) return true;
     for (int port : ports) {
       if (bench.monitors[port].in_frame() || bench.mm_receivers[port].in_frame()) return true;
       for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++)
@@ -194,10 +193,9 @@ void test_bank_admission(Bench &bench) {
   hold_ports(bench, other_ports, true);
   printf("bank admission: the other ports' short frames left in %llu cycles\n",
          static_cast<unsigned long long>(bench.cycle - released));
-  for (int from = 0; from < NUM_PORTS; from++)
-    for (int port : other_ports)
-      if (bench.model.counter(port, TX_FRAMES) != static_cast<uint64_t>(IMBALANCE_ROUNDS))
-        bench.error("bank admission: a long frame reached port " + std::to_string(port) + " before it was held again");
+  for (int port : other_ports)
+    if (bench.model.counter(port, TX_FRAMES) != static_cast<uint64_t>(IMBALANCE_ROUNDS))
+      bench.error("bank admission: a long frame reached port " + std::to_string(port) + " before it was held again");
 
   wait_picked(bench);
   report_banks(bench, "long frames held");
@@ -215,8 +213,11 @@ void test_bank_admission(Bench &bench) {
   compare_drop_counters(bench, "ports held");
 
   // released, every admitted frame leaves whole and in order, and the counts return to zero
+  released = bench.cycle;
   hold_ports(bench, all_ports, false);
   bench.drain(DRAIN_LIMIT);
+  printf("bank admission: every port released, the buffer drained in %llu cycles\n",
+         static_cast<unsigned long long>(bench.cycle - released));
   if (buffer.pool() != 0) bench.error("bank admission: model pool holds " + std::to_string(buffer.pool()) + " cells");
 
   // a headroom that leaves 15 cells a bank and a pool of 60 refuses a 61-cell frame, and admits a 60-cell
@@ -237,24 +238,37 @@ void test_bank_admission(Bench &bench) {
 
 // reassembly drops right after express frames
 
-constexpr int PREEMPTABLE_PCP = 1;
 constexpr int OPEN_FRAME_LENGTH = 300;
-// data bytes of the start fragment that stays open, a multiple of 8
+// data bytes of a start fragment that stays open, a multiple of 8
 constexpr size_t OPEN_FRAGMENT_BYTES = 64;
-// a lane-4 start after the open fragment, so the express terminate falls in lane 3
+// a lane-4 start after an open fragment, so the express terminate falls in lane 3 and the next start
+// fragment starts in lane 0 of the next cycle
 constexpr int EXPRESS_LENGTH = 71;
+// a start fragment sent whole after the express frame (lane 0) or after a second open fragment (lane 4),
+// each ending in lane 0 so that the next round starts in lane 0
 constexpr int WHOLE_LENGTH = 64;
+constexpr int WHOLE_AFTER_OPEN_LENGTH = 68;
 constexpr int HOST_LENGTH = 60;
-constexpr int ALIGNED_ROUNDS = 48;
-constexpr int OFFSET_ROUNDS = 48;
+constexpr int HOST_CYCLES = 10;
+constexpr int ALIGNED_ROUNDS = 24;
+constexpr int OFFSET_ROUNDS = 24;
 constexpr int OFFSET_PHASES = 3;
-constexpr int ROUND_CYCLES = 31;
+constexpr int LONGEST_ROUND = 42;
+// pick bound and queue depth of the eight-port build under the arrival rule with reassembly drops
+constexpr uint64_t PICK_BOUND = 26;
+constexpr size_t QUEUE_DEPTH = 3;
+
+enum class Round {
+  // open fragment, express frame, start fragment sent whole: requests at c + 5, c + 6 and c + 15
+  ONE_DROP,
+  // open fragment, express frame, open fragment, start fragment sent whole: c + 5, c + 6, c + 17 and c + 26
+  TWO_DROPS,
+};
 
 // what a port's driver does at each start character, in the order the mPackets were queued
 struct StartAction {
   bool drops_open_frame = false;
   RxFrame dropped;
-  bool express = false;
 };
 
 struct DropPlan {
@@ -262,8 +276,10 @@ struct DropPlan {
   std::vector<int> frame_number;
   std::vector<uint64_t> last_end;
   uint64_t drops = 0;
-  // rounds whose drop request falls one cycle after the express frame's
+  uint64_t expected_drops = 0;
+  // drops whose request falls one cycle after the request of the express frame before them
   uint64_t adjacent = 0;
+  uint64_t expected_adjacent = 0;
   uint64_t next_dropped_id = 1ull << 40;
 };
 
@@ -273,39 +289,43 @@ GmiiFrame minimum_gap(GmiiFrame frame) {
   return frame;
 }
 
-std::vector<uint8_t> tagged(int from, int to, int length_with_fcs, int pcp) {
-  return udp_frame(station_mac(to), station_mac(from), length_with_fcs - FCS_BYTES, next_payload_id++,
-                   {VlanTag{TPID_CTAG, pcp, 0, 1}});
+void queue_open(Bench &bench, DropPlan &plan, int port, int to) {
+  std::vector<uint8_t> open = unicast(port, to, OPEN_FRAME_LENGTH);
+  std::vector<MmPacket> packets = mm_fragments(open, {OPEN_FRAGMENT_BYTES}, plan.frame_number[port]++);
+  bench.send_raw(port, minimum_gap(packets[0].line));
+  plan.actions[port].push_back(StartAction());
 }
 
-// one round of a port: a start fragment left open, an express frame, and a new start fragment sent whole
-// whose delimiter drops the open frame a cycle after the express frame's terminate
-void queue_round(Bench &bench, DropPlan &plan, int port) {
+// the start fragment that drops the open frame; the dropped frame carries the open fragment's bytes
+void mark_drop(DropPlan &plan, int port, bool adjacent) {
+  StartAction &action = plan.actions[port].back();
+  action.drops_open_frame = true;
+  action.dropped.id = plan.next_dropped_id++;
+  action.dropped.port = port;
+  action.dropped.preemptable = true;
+  action.dropped.aborted = true;
+  action.dropped.data.assign(OPEN_FRAGMENT_BYTES, 0);
+  action.dropped.wire_length = static_cast<uint32_t>(OPEN_FRAGMENT_BYTES);
+  plan.expected_drops++;
+  plan.expected_adjacent += adjacent;
+}
+
+void queue_round(Bench &bench, DropPlan &plan, int port, Round round) {
   int to = (port + 1) % NUM_PORTS;
-
-  std::vector<uint8_t> open = tagged(port, to, OPEN_FRAME_LENGTH, PREEMPTABLE_PCP);
-  std::vector<MmPacket> open_packets = mm_fragments(open, {OPEN_FRAGMENT_BYTES}, plan.frame_number[port]++);
-  bench.send_raw(port, minimum_gap(open_packets[0].line));
-  plan.actions[port].push_back(StartAction());
-
+  queue_open(bench, plan, port, to);
   bench.send(port, minimum_gap(line_frame(unicast(port, to, EXPRESS_LENGTH))));
-  StartAction express;
-  express.express = true;
-  plan.actions[port].push_back(express);
-
-  StartAction drop;
-  drop.drops_open_frame = true;
-  drop.dropped.id = plan.next_dropped_id++;
-  drop.dropped.port = port;
-  drop.dropped.preemptable = true;
-  drop.dropped.aborted = true;
-  drop.dropped.data.assign(open.begin(), open.begin() + static_cast<long>(OPEN_FRAGMENT_BYTES));
-  drop.dropped.wire_length = static_cast<uint32_t>(OPEN_FRAGMENT_BYTES);
-  plan.actions[port].push_back(drop);
-  std::vector<uint8_t> whole = tagged(port, to, WHOLE_LENGTH, PREEMPTABLE_PCP);
-  std::vector<MmPacket> whole_packets = mm_fragments(whole, {}, plan.frame_number[port]++);
-  whole_packets[0].line = minimum_gap(whole_packets[0].line);
-  bench.send_preemptable(port, whole, whole_packets);
+  plan.actions[port].push_back(StartAction());
+  if (round == Round::TWO_DROPS) {
+    queue_open(bench, plan, port, to);
+    mark_drop(plan, port, true);
+  }
+  bool after_open = round == Round::TWO_DROPS;
+  std::vector<uint8_t> whole = unicast(port, to, after_open ? WHOLE_AFTER_OPEN_LENGTH : WHOLE_LENGTH);
+  std::vector<MmPacket> packets = mm_fragments(whole, {}, plan.frame_number[port]++);
+  packets[0].line = minimum_gap(packets[0].line);
+  plan.actions[port].push_back(StartAction());
+  mark_drop(plan, port, !after_open);
+  bench.send_preemptable(port, whole, packets);
 }
 
 void host_stream(Bench &bench, int frames) {
@@ -316,6 +336,19 @@ void host_stream(Bench &bench, int frames) {
     frame.data = udp_frame(station_mac(to), station_mac(HOST_PORT), HOST_LENGTH, next_payload_id++);
     bench.send_host(frame);
   }
+}
+
+void report_queues(Bench &bench, const char *when) {
+  const Model::ArbitrationStats &stats = bench.model.arbitration;
+  size_t express = 0, preemptable = 0;
+  for (int port = 0; port < NUM_PORTS; port++) {
+    express = std::max(express, stats.max_depth[2 * port]);
+    preemptable = std::max(preemptable, stats.max_depth[2 * port + 1]);
+  }
+  printf("reassembly drops, %s: longest wait for a pick %llu cycles, deepest queue %zu express, %zu preemptable, "
+         "%zu host\n",
+         when, static_cast<unsigned long long>(stats.max_wait), express, preemptable,
+         stats.max_depth[2 * NUM_PORTS]);
 }
 
 void test_reassembly_drops(Bench &bench) {
@@ -331,7 +364,7 @@ void test_reassembly_drops(Bench &bench) {
   plan.last_end.assign(NUM_PORTS, 0);
   std::vector<std::function<void(const GmiiSent &)>> previous_end(NUM_PORTS);
   for (int port = 0; port < NUM_PORTS; port++) {
-    // the drop reaches the channel with the delimiter, which a lane-4 start puts in the next word
+    // the drop is seen at the delimiter, which a lane-4 start puts in the next word
     bench.drivers[port].on_start = [&bench, &plan, port](const GmiiSent &sent) {
       if (plan.actions[port].empty()) return;
       StartAction action = plan.actions[port].front();
@@ -354,34 +387,47 @@ void test_reassembly_drops(Bench &bench) {
   }
   bench.host_in.valid_probability = 1.0;
 
-  // every port at once, rounds back to back, with host frames ten cycles apart
-  for (int round = 0; round < ALIGNED_ROUNDS; round++)
-    for (int port = 0; port < NUM_PORTS; port++) queue_round(bench, plan, port);
-  host_stream(bench, ALIGNED_ROUNDS * ROUND_CYCLES / 10);
-  bench.settle(DRAIN_LIMIT);
-  printf("reassembly drops, aligned: %llu drops, %llu a cycle after their port's express frame\n",
-         static_cast<unsigned long long>(plan.drops), static_cast<unsigned long long>(plan.adjacent));
+  // every port at once, rounds back to back, host frames ten cycles apart
+  for (Round round : {Round::ONE_DROP, Round::TWO_DROPS}) {
+    for (int k = 0; k < ALIGNED_ROUNDS; k++)
+      for (int port = 0; port < NUM_PORTS; port++) queue_round(bench, plan, port, round);
+    host_stream(bench, ALIGNED_ROUNDS * LONGEST_ROUND / HOST_CYCLES);
+    bench.settle(DRAIN_LIMIT);
+    report_queues(bench, round == Round::ONE_DROP ? "aligned, one drop a round" : "aligned, two drops a round");
+  }
 
-  // the same rounds with each port started at its own offset within a round
-  std::uniform_int_distribution<int> offset_of(0, ROUND_CYCLES - 1);
+  // each port from its own offset, with rounds of both kinds at random
+  std::uniform_int_distribution<int> offset_of(0, LONGEST_ROUND - 1);
+  std::bernoulli_distribution two_drops(0.5);
   for (int phase = 0; phase < OFFSET_PHASES; phase++) {
     std::vector<int> offset(NUM_PORTS);
     for (int &value : offset) value = offset_of(bench.random);
-    host_stream(bench, OFFSET_ROUNDS * ROUND_CYCLES / 10);
-    for (int t = 0; t < ROUND_CYCLES; t++) {
-      for (int port = 0; port < NUM_PORTS; port++)
-        if (offset[port] == t)
-          for (int round = 0; round < OFFSET_ROUNDS; round++) queue_round(bench, plan, port);
+    host_stream(bench, OFFSET_ROUNDS * LONGEST_ROUND / HOST_CYCLES);
+    for (int t = 0; t < LONGEST_ROUND; t++) {
+      for (int port = 0; port < NUM_PORTS; port++) {
+        if (offset[port] != t) continue;
+        for (int k = 0; k < OFFSET_ROUNDS; k++)
+          queue_round(bench, plan, port, two_drops(bench.random) ? Round::TWO_DROPS : Round::ONE_DROP);
+      }
       bench.tick();
     }
     bench.settle(DRAIN_LIMIT);
   }
-  uint64_t rounds = static_cast<uint64_t>(NUM_PORTS) * (ALIGNED_ROUNDS + OFFSET_PHASES * OFFSET_ROUNDS);
-  printf("reassembly drops: %llu drops in %llu rounds, %llu a cycle after their port's express frame\n",
-         static_cast<unsigned long long>(plan.drops), static_cast<unsigned long long>(rounds),
-         static_cast<unsigned long long>(plan.adjacent));
-  if (plan.drops != rounds) bench.error("reassembly drops: fewer drops than rounds");
-  if (plan.adjacent != rounds) bench.error("reassembly drops: not every drop a cycle after its express frame");
+  report_queues(bench, "all rounds");
+  printf("reassembly drops: %llu drops, %llu of them a cycle after their port's express frame\n",
+         static_cast<unsigned long long>(plan.drops), static_cast<unsigned long long>(plan.adjacent));
+  if (plan.drops != plan.expected_drops || plan.adjacent != plan.expected_adjacent)
+    bench.error("reassembly drops: " + std::to_string(plan.drops) + " drops and " + std::to_string(plan.adjacent) +
+                " right after an express frame, the plan " + std::to_string(plan.expected_drops) + " and " +
+                std::to_string(plan.expected_adjacent));
+  const Model::ArbitrationStats &stats = bench.model.arbitration;
+  if (stats.max_wait > PICK_BOUND)
+    bench.error("reassembly drops: a request waited " + std::to_string(stats.max_wait) + " cycles, over " +
+                std::to_string(PICK_BOUND));
+  for (size_t channel = 0; channel < stats.max_depth.size(); channel++)
+    if (stats.max_depth[channel] > QUEUE_DEPTH)
+      bench.error("reassembly drops: channel " + std::to_string(channel) + " held " +
+                  std::to_string(stats.max_depth[channel]) + " requests, over " + std::to_string(QUEUE_DEPTH));
 
   bench.drain(DRAIN_LIMIT);
   bench.check_counters();
