@@ -134,6 +134,14 @@ Every test builds once per build and is selected by a plusarg. Each one starts f
      - A short mixed run of the default build compiled by Verilator, which the coverage step uses; every other test runs under the team's simulator.
      - Second simulator cross-check
      - unicast; flood; multicast; host
+   * - ``top_bank_admission``
+     - Every port sends 750 two-cell frames in step with the others, so the banks stay tied and each frame starts in its channel's preferred bank. Frames that start in the first or the last bank go to ports 0, 1, 4 and 5 and the others to ports 2, 3, 6 and 7, all held with ``TX_ENABLE`` clear. The second four are released until their frames have left, which leaves 3,000 cells in bank 0, 1,500 in banks 1 and 3 and none in bank 2. Meanwhile 920 frames of 60 cells (15 a bank) start toward every port and fill the banks evenly, so bank 0 reaches its limit of 15,360 cells with the pool at 55,440 of 61,440. The model predicts 824 admitted and 96 refused. No port may count ``DROP_NO_BUFFER``, ``DROP_ADMISSION`` must equal the model at every port, and every admitted frame must leave whole and in order once the ports are released. A headroom of 65,476 then leaves a bank limit of 15 cells and a pool limit of 60, so a 61-cell frame is refused and a 60-cell frame is admitted only when every count has returned to zero.
+     - Bank limit at the reset headroom; no frame without a cell
+     - refusal by a bank with the pool below its limit; refusals in pick order; counts back to zero; the limits met with equality
+   * - ``top_reassembly_drops``
+     - MAC merge on every port's receive side. In each round a port receives a start fragment of 64 bytes left open, a 71-byte express frame whose terminate is in lane 3, and a start fragment in lane 0 of the next cycle that drops the open frame and is sent whole, so the port's requests come at c + 5, c + 6 and c + 15. Rounds of a second kind add another open fragment before the last start fragment (c + 5, c + 6, c + 17 and c + 26). Every port runs 24 rounds of each kind back to back in step with the others, then eight phases of 24 rounds of both kinds at random from a random offset a port, while the host sends 60-byte frames ten cycles apart. Every frame is checked against the model, which takes each drop's request five cycles after the cycle of the delimiter that drops it, and ``MM_ASSEMBLY_ERR`` counts each drop. The bridge's checkers, the request queue's overflow assertion and the arrival rule among them, must not fire. The model's deepest channel queue must stay within three requests and its longest wait for a pick within 26 cycles.
+     - Requests of reassembly drops at the closest spacing the arrival rule allows, on every port at once
+     - drop a cycle after an express frame; two drops a round; host at full rate
 
 MAC merge and egress scheduler
 ==============================
@@ -316,6 +324,29 @@ The first banks are placed by the buffer's rule: the bank with the most free cel
 
 Each trial checks three bounds: the express frame starts on ``gmii_txd`` at most 48 cycles after its last byte (Latency), it starts at most 13 cycles after its enqueue (the bank read wait of 1 and egress of 12 in the latency budget, for a port idle for 16 cycles), and so does every long frame, because each is an express frame on a port idle that long. The enqueue cycle is the model's. The model checks every frame, and the counters are compared at the end. The test prints the latency of every trial as a table of offset against relative bank, the worst latency, the worst enqueue-to-start time of the express and the long frames, and how much later than one cycle apart the long frames started.
 
+Buffer occupancy
+================
+
+``top_bank_admission`` gives the model a buffer model (``dv/model/nt_model_buffer.*``), written from the buffer admission section of the interface reference and the first-bank rule of the buffer unit document. It follows every bank's free cells, the class, port, pool and bank counts and the copies held a port, and the model then admits each copy by the full rule in pick order. Where the references leave a choice open, the model reads them as below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Topic
+     - Reading in the model
+   * - Free count of a bank
+     - The bank's cells less two spares a channel less the cells of every frame received and not yet freed. Frames that end in one cycle see the counts of that cycle's start, which holds when every refill of the spares is done before the next frame's choice.
+   * - Preferred bank
+     - ``(channel / 2 + frames of the channel since reset) mod NUM_BANKS``, counting every frame that makes a request. No test that uses the buffer model sends runts.
+   * - First bank outside the tie
+     - When the preferred bank is not among the banks tied for the most free cells, the rule leaves the choice open. The model takes the first tied bank after the preferred one and counts the choice, and ``top_bank_admission`` fails on any such choice.
+   * - Frees
+     - A copy frees its cells when the scoreboard matches it, later than the bridge's reads. Only the other ports' two-cell frames leave while long frames are admitted, and they hold no cell of bank 0 and bring no other count near its limit, so no decision depends on the cycle of a free.
+   * - Descriptors
+     - A copy needs fewer than 2,048 copies queued at its port. The test keeps under 900 a port.
+
+The test checks the model against its own plan as well: every two-cell frame in its preferred bank, bank counts of 3,000, 1,500, 0 and 1,500 after the release, and exactly 96 refusals.
+
 Statistics
 ==========
 
@@ -363,7 +394,7 @@ Every test ends by comparing all 28 modelled counters of every port with the mod
      - ``top_no_buffer``
    * - 12
      - ``DROP_ADMISSION``
-     - ``top_forwarding``
+     - ``top_forwarding``, ``top_bank_admission``
    * - 13
      - ``DROP_NO_DEST``
      - ``top_vlan``, ``top_host``, ``top_stats``
@@ -387,7 +418,7 @@ Every test ends by comparing all 28 modelled counters of every port with the mod
      - ``top_frer``, ``top_stats``
    * - 20
      - ``MM_ASSEMBLY_ERR``
-     - ``top_mm_rx_errors``
+     - ``top_mm_rx_errors``, ``top_reassembly_drops``
    * - 21
      - ``MM_SMD_ERR``
      - ``top_mm_rx_errors``, ``top_egress_reset``
@@ -518,7 +549,7 @@ The MAC merge and scheduler tests have limits of their own:
 * ``MM_FRAG_TX`` is predicted from the continuation fragments that the partner's receiver decodes on the line, and ``TX_OVERRUN`` from the frames seen on the line against the model's gate states, taking each frame from 4 cycles before its start character to 4 cycles before its terminate.
 * The preemption delay is the express frame's start less its enqueue, less the same figure on an idle port (12 cycles), which equals the interface reference's measure from the waiting cycle when the express path is fixed. The waiting cycle itself is not visible at the ports.
 * The swap time is placed from the PTP time of the cycle after the management write completes. Every test keeps its base times at least 1 us away from the edge of that rule.
-* A frame dropped in reassembly takes a pipeline slot in the design but not in the model, so a pick right after one can be a cycle late in the model. No check depends on the cycle of such a pick.
+* A frame dropped in reassembly takes a pipeline slot in the design, and in the model only where the test names the drop (``top_reassembly_drops``). Elsewhere a pick right after one can be a cycle late in the model, and no check depends on the cycle of such a pick.
 * A fragment that starts within 40 cycles after the hold takes effect is not reported, to allow for the fragment that was on the line and the latency of the hold.
 * The verify timer is run only in its 1,024-cycle test unit (``MM_CTRL.FAST_TIMER``); the millisecond timer would take about nine minutes a verify.
 

@@ -252,7 +252,7 @@ constexpr int HOST_LENGTH = 60;
 constexpr int HOST_CYCLES = 10;
 constexpr int ALIGNED_ROUNDS = 24;
 constexpr int OFFSET_ROUNDS = 24;
-constexpr int OFFSET_PHASES = 3;
+constexpr int OFFSET_PHASES = 8;
 constexpr int LONGEST_ROUND = 42;
 // pick bound and queue depth of the eight-port build under the arrival rule with reassembly drops
 constexpr uint64_t PICK_BOUND = 26;
