@@ -32,7 +32,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - The stream gate state is taken at the frame's last-byte time but read 14 or more cycles later, and some requests could wait without bound, so entries of 25 ns cannot be answered from a three-state record.
      - high
      - Every request has a bounded arbitration wait, the look-back is at most 32 cycles, a stream gate entry lasts at least 32 cycles (a shorter list is refused), and gate lists sit in eight banks.
-     - ``classify`` (arbitration wait bound asserted at 32 cycles); ``top_stream_gate_all`` (256 gates every 82 ns); ``top_stream_gate`` (frames one cycle either side of each change, refused 81 ns entry)
+     - ``classify`` (arbitration wait bound asserted at 32 cycles); ``top_stream_gate_all`` (256 gates every 82 ns); ``top_stream_gate`` (frames one cycle either side of each change, refused 81 ns entry); ``top_reassembly_drops`` (reassembly drops a cycle after express frames on every port at once with the host at full rate, every wait within 26 cycles)
    * - R5
      - In the four-port build a clear of 16,384 cycles leaves half of the 32,768 read counts of a bank stale, and a stale count later frees a multicast cell early and again.
      - high

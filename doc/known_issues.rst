@@ -67,7 +67,7 @@ Weaknesses
    * - Arbitration age rule
      - No top-level test makes a request wait 16 cycles, so rule 1 of the arbitration is covered only by the classification unit test.
    * - Admission occupancy
-     - The reference model does not follow buffer occupancy, so top-level tests check admission only at thresholds that refuse a copy whatever the queue holds.
+     - The reference model follows buffer occupancy only in ``top_bank_admission``, whose traffic keeps every first-bank choice a tie and keeps frees away from the admissions they could change (verification plan, section Buffer occupancy). The other top-level tests check admission only at thresholds that refuse a copy whatever the queue holds.
    * - Learn skip after maintenance writes
      - The reference model does not know which slots table commands, aging and flush steps take, so a learn skipped after one of them is not predicted. No top-level test depends on it.
    * - MAC merge receive of fragments that are not a multiple of 8 bytes
@@ -151,7 +151,7 @@ Weaknesses
    * - Latent error resets in the model
      - The reference model does not follow scan visits, so it never counts latent error resets (recovery counter 7). ``top_stats`` checks that counter against its own count from the reset rule, at read times where the count is certain, and no other test moves it.
    * - Buffer exhaustion in the model
-     - The model does not follow buffer occupancy. ``top_no_buffer`` names the frames that find no cell from the buffer unit's spare cells (two a bank for each channel), and it reads ``RX_FRAMES`` and ``RX_BYTES`` of such a frame as counting it, which the interface reference does not state. The held frames are cleared by a reset, so their transmission is not checked.
+     - The model does not predict a frame that finds no cell. ``top_no_buffer`` names the frames that find no cell from the buffer unit's spare cells (two a bank for each channel), and it reads ``RX_FRAMES`` and ``RX_BYTES`` of such a frame as counting it, which the interface reference does not state. The held frames are cleared by a reset, so their transmission is not checked.
    * - Counter audit
      - The table of counters and tests in the verification plan was drawn up by reading the tests and the model, not from a coverage run of the counter values.
    * - Run time of the busy-bank and statistics tests

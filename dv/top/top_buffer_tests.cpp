@@ -3,6 +3,7 @@
 #include <deque>
 #include <functional>
 #include <map>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -254,6 +255,7 @@ constexpr int ALIGNED_ROUNDS = 24;
 constexpr int OFFSET_ROUNDS = 24;
 constexpr int OFFSET_PHASES = 8;
 constexpr int LONGEST_ROUND = 42;
+
 // pick bound and queue depth of the eight-port build under the arrival rule with reassembly drops
 constexpr uint64_t PICK_BOUND = 26;
 constexpr size_t QUEUE_DEPTH = 3;
@@ -263,6 +265,9 @@ enum class Round {
   ONE_DROP,
   // open fragment, express frame, open fragment, start fragment sent whole: c + 5, c + 6, c + 17 and c + 26
   TWO_DROPS,
+  // twice an open fragment and a start fragment sent whole, in lane 4 and then in lane 0: the preemptable
+  // channel's requests 8, 12, 9 and 12 cycles apart
+  PREEMPTABLE_ONLY,
 };
 
 // what a port's driver does at each start character, in the order the mPackets were queued
@@ -275,6 +280,8 @@ struct DropPlan {
   std::vector<std::deque<StartAction>> actions;
   std::vector<int> frame_number;
   std::vector<uint64_t> last_end;
+  std::vector<bool> last_express;
+  std::set<uint64_t> express_ids;
   uint64_t drops = 0;
   uint64_t expected_drops = 0;
   // drops whose request falls one cycle after the request of the express frame before them
@@ -310,22 +317,35 @@ void mark_drop(DropPlan &plan, int port, bool adjacent) {
   plan.expected_adjacent += adjacent;
 }
 
+// a start fragment sent whole that drops the open frame
+void queue_whole(Bench &bench, DropPlan &plan, int port, int to, int length, bool adjacent) {
+  std::vector<uint8_t> whole = unicast(port, to, length);
+  std::vector<MmPacket> packets = mm_fragments(whole, {}, plan.frame_number[port]++);
+  packets[0].line = minimum_gap(packets[0].line);
+  plan.actions[port].push_back(StartAction());
+  mark_drop(plan, port, adjacent);
+  bench.send_preemptable(port, whole, packets);
+}
+
 void queue_round(Bench &bench, DropPlan &plan, int port, Round round) {
   int to = (port + 1) % NUM_PORTS;
+  if (round == Round::PREEMPTABLE_ONLY) {
+    // the first whole fragment starts in lane 4 and ends in lane 4, so the second open fragment ends in lane 0
+    for (int k = 0; k < 2; k++) {
+      queue_open(bench, plan, port, to);
+      queue_whole(bench, plan, port, to, WHOLE_LENGTH, false);
+    }
+    return;
+  }
   queue_open(bench, plan, port, to);
-  bench.send(port, minimum_gap(line_frame(unicast(port, to, EXPRESS_LENGTH))));
+  plan.express_ids.insert(bench.send(port, minimum_gap(line_frame(unicast(port, to, EXPRESS_LENGTH)))));
   plan.actions[port].push_back(StartAction());
   if (round == Round::TWO_DROPS) {
     queue_open(bench, plan, port, to);
     mark_drop(plan, port, true);
   }
   bool after_open = round == Round::TWO_DROPS;
-  std::vector<uint8_t> whole = unicast(port, to, after_open ? WHOLE_AFTER_OPEN_LENGTH : WHOLE_LENGTH);
-  std::vector<MmPacket> packets = mm_fragments(whole, {}, plan.frame_number[port]++);
-  packets[0].line = minimum_gap(packets[0].line);
-  plan.actions[port].push_back(StartAction());
-  mark_drop(plan, port, !after_open);
-  bench.send_preemptable(port, whole, packets);
+  queue_whole(bench, plan, port, to, after_open ? WHOLE_AFTER_OPEN_LENGTH : WHOLE_LENGTH, !after_open);
 }
 
 void host_stream(Bench &bench, int frames) {
@@ -362,6 +382,7 @@ void test_reassembly_drops(Bench &bench) {
   plan.actions.resize(NUM_PORTS);
   plan.frame_number.assign(NUM_PORTS, 0);
   plan.last_end.assign(NUM_PORTS, 0);
+  plan.last_express.assign(NUM_PORTS, false);
   std::vector<std::function<void(const GmiiSent &)>> previous_end(NUM_PORTS);
   for (int port = 0; port < NUM_PORTS; port++) {
     // the drop is seen at the delimiter, which a lane-4 start puts in the next word
@@ -377,28 +398,30 @@ void test_reassembly_drops(Bench &bench) {
       bench.model.receive(dropped);
       bench.egress.receive_fault(port, MM_ASSEMBLY_ERR);
       plan.drops++;
-      if (delimiter_cycle == plan.last_end[port] + 1) plan.adjacent++;
+      if (plan.last_express[port] && delimiter_cycle == plan.last_end[port] + 1) plan.adjacent++;
     };
     previous_end[port] = bench.drivers[port].on_end;
     bench.drivers[port].on_end = [&plan, &previous_end, port](const GmiiSent &end) {
       plan.last_end[port] = end.end_cycle;
+      plan.last_express[port] = plan.express_ids.count(end.id) != 0;
       previous_end[port](end);
     };
   }
   bench.host_in.valid_probability = 1.0;
 
   // every port at once, rounds back to back, host frames ten cycles apart
-  for (Round round : {Round::ONE_DROP, Round::TWO_DROPS}) {
+  const char *const round_names[] = {"one drop a round", "two drops a round", "preemptable requests only"};
+  for (Round round : {Round::ONE_DROP, Round::TWO_DROPS, Round::PREEMPTABLE_ONLY}) {
     for (int k = 0; k < ALIGNED_ROUNDS; k++)
       for (int port = 0; port < NUM_PORTS; port++) queue_round(bench, plan, port, round);
     host_stream(bench, ALIGNED_ROUNDS * LONGEST_ROUND / HOST_CYCLES);
     bench.settle(DRAIN_LIMIT);
-    report_queues(bench, round == Round::ONE_DROP ? "aligned, one drop a round" : "aligned, two drops a round");
+    report_queues(bench, (std::string("aligned, ") + round_names[static_cast<int>(round)]).c_str());
   }
 
-  // each port from its own offset, with rounds of both kinds at random
+  // each port from its own offset, with rounds of every kind at random
   std::uniform_int_distribution<int> offset_of(0, LONGEST_ROUND - 1);
-  std::bernoulli_distribution two_drops(0.5);
+  std::uniform_int_distribution<int> kind_of(0, 2);
   for (int phase = 0; phase < OFFSET_PHASES; phase++) {
     std::vector<int> offset(NUM_PORTS);
     for (int &value : offset) value = offset_of(bench.random);
@@ -407,7 +430,7 @@ void test_reassembly_drops(Bench &bench) {
       for (int port = 0; port < NUM_PORTS; port++) {
         if (offset[port] != t) continue;
         for (int k = 0; k < OFFSET_ROUNDS; k++)
-          queue_round(bench, plan, port, two_drops(bench.random) ? Round::TWO_DROPS : Round::ONE_DROP);
+          queue_round(bench, plan, port, static_cast<Round>(kind_of(bench.random)));
       }
       bench.tick();
     }
