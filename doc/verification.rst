@@ -139,9 +139,9 @@ Every test builds once per build and is selected by a plusarg. Each one starts f
      - Bank limit at the reset headroom; no frame without a cell
      - refusal by a bank with the pool below its limit; refusals in pick order; counts back to zero; the limits met with equality
    * - ``top_reassembly_drops``
-     - MAC merge on every port's receive side. In each round a port receives a start fragment of 64 bytes left open, a 71-byte express frame whose terminate is in lane 3, and a start fragment in lane 0 of the next cycle that drops the open frame and is sent whole, so the port's requests come at c + 5, c + 6 and c + 15. Rounds of a second kind add another open fragment before the last start fragment (c + 5, c + 6, c + 17 and c + 26). Every port runs 24 rounds of each kind back to back in step with the others, then eight phases of 24 rounds of both kinds at random from a random offset a port, while the host sends 60-byte frames ten cycles apart. Every frame is checked against the model, which takes each drop's request five cycles after the cycle of the delimiter that drops it, and ``MM_ASSEMBLY_ERR`` counts each drop. The bridge's checkers, the request queue's overflow assertion and the arrival rule among them, must not fire. The model's deepest channel queue must stay within three requests and its longest wait for a pick within 26 cycles.
-     - Requests of reassembly drops at the closest spacing the arrival rule allows, on every port at once
-     - drop a cycle after an express frame; two drops a round; host at full rate
+     - MAC merge on every port's receive side. In each round a port receives a start fragment of 64 bytes left open, a 71-byte express frame whose terminate is in lane 3, and a start fragment in lane 0 of the next cycle that drops the open frame and is sent whole, so the port's requests come at c + 5, c + 6 and c + 15. Rounds of a second kind add another open fragment before the last start fragment (c + 5, c + 6, c + 17 and c + 26), and rounds of a third kind send twice an open fragment and a start fragment sent whole with no express frame, so the preemptable channel's requests come 8, 12, 9 and 12 cycles apart. Every port runs 24 rounds of each kind back to back in step with the others, then eight phases of 24 rounds of random kinds from a random offset a port, while the host sends 60-byte frames ten cycles apart. Every frame is checked against the model, which takes each drop's request five cycles after the cycle of the delimiter that drops it, and ``MM_ASSEMBLY_ERR`` counts each drop. The bridge's checkers, the request queue's overflow assertion and the arrival rule among them, must not fire. The model's deepest channel queue must stay within three requests and its longest wait for a pick within 26 cycles.
+     - Requests of reassembly drops at the closest spacings the arrival rule allows without a link fault, on every port at once
+     - drop a cycle after an express frame; two drops a round; preemptable requests 8 cycles apart; host at full rate
 
 MAC merge and egress scheduler
 ==============================
