@@ -167,6 +167,6 @@ Weaknesses
    * - Two lower-class frames ahead of a higher class
      - The egress scheduling section says that a frame of a higher class enqueued after the port's pick waits for one frame. In ``top_tc`` (seed 71, every class express) port 1 had a 60-byte class 7 frame on the line when a 92-byte class 1 frame and a 68-byte class 0 frame, both already read whole, started after a class 6 frame's enqueue and ahead of it. The common strict priority check reports this, so it is off in the transparent clock tests, whose short PTP frames of random classes make the case often.
    * - Run time of the bank admission test
-     - ``top_bank_admission`` runs 91,435 cycles, about 4 minutes of processor time under the default simulator and 5 minutes on a shared machine, past the two minutes that most top-level tests keep to. Bank 0 reaches its limit only with 55,440 cells in the pool, and every admitted frame must then leave.
+     - ``top_bank_admission`` runs 91,435 cycles, which took 3.8 to 4.0 minutes of processor time under the default simulator (5 to 7 minutes on a shared machine) and under one minute under Verilator, past the two minutes that most top-level tests keep to. Bank 0 reaches its limit only with 55,440 cells in the pool, and every admitted frame must then leave.
    * - Request queue depth reached at the top level
      - ``top_reassembly_drops`` places a reassembly drop's request a cycle after an express frame's and two requests of a preemptable channel 8 cycles apart, the closest the arrival rule allows short of a link fault, on every port at once with the host at full rate. The model measured a longest wait of 15 cycles for a pick and at most two requests in a channel queue, so no top-level test fills the third entry of the eight-port queue, and no request waits the 16 cycles of the arbitration's age rule. The depth rests on the pick bound of the ingress unit document, not on a test.
