@@ -169,4 +169,4 @@ Weaknesses
    * - Run time of the bank admission test
      - ``top_bank_admission`` runs 91,435 cycles, which took 3.8 to 4.0 minutes of processor time under the default simulator (5 to 7 minutes on a shared machine) and under one minute under Verilator, past the two minutes that most top-level tests keep to. Bank 0 reaches its limit only with 55,440 cells in the pool, and every admitted frame must then leave.
    * - Request queue depth reached at the top level
-     - ``top_reassembly_drops`` places a reassembly drop's request a cycle after an express frame's and two requests of a preemptable channel 8 cycles apart, the closest the arrival rule allows short of a link fault, on every port at once with the host at full rate. The model measured a longest wait of 15 cycles for a pick and at most two requests in a channel queue, so no top-level test fills the third entry of the eight-port queue, and no request waits the 16 cycles of the arbitration's age rule. The depth rests on the pick bound of the ingress unit document, not on a test.
+     - ``top_reassembly_drops`` places a reassembly drop's request a cycle after an express frame's and two requests of a preemptable channel 8 cycles apart, the closest the arrival rule allows short of a link fault, on every port at once with the host at full rate. The model measured a longest wait of 15 cycles for a pick and at most two requests in a channel queue (``make test-top_reassembly_drops``), so no top-level test fills the third entry of the eight-port queue, and no request waits the 16 cycles of the arbitration's age rule. The depth rests on the pick bound of the ingress unit document, not on a test.

@@ -135,11 +135,11 @@ Every test builds once per build and is selected by a plusarg. Each one starts f
      - Second simulator cross-check
      - unicast; flood; multicast; host
    * - ``top_bank_admission``
-     - Every port sends 750 two-cell frames in step with the others, so the banks stay tied and each frame starts in its channel's preferred bank. Frames that start in the first or the last bank go to ports 0, 1, 4 and 5 and the others to ports 2, 3, 6 and 7, all held with ``TX_ENABLE`` clear. The second four are released until their frames have left, which leaves 3,000 cells in bank 0, 1,500 in banks 1 and 3 and none in bank 2. Meanwhile 920 frames of 60 cells (15 a bank) start toward every port and fill the banks evenly, so bank 0 reaches its limit of 15,360 cells with the pool at 55,440 of 61,440. The model predicts 824 admitted and 96 refused. No port may count ``DROP_NO_BUFFER``, ``DROP_ADMISSION`` must equal the model at every port, and every admitted frame must leave whole and in order once the ports are released. A headroom of 65,476 then leaves a bank limit of 15 cells and a pool limit of 60, so a 61-cell frame is refused and a 60-cell frame is admitted only when every count has returned to zero.
+     - Every port sends 750 two-cell frames in step with the others, so the banks stay tied and each frame starts in its channel's preferred bank. Frames that start in the first or the last bank go to ports 0, 1, 4 and 5 and the others to ports 2, 3, 6 and 7, all held with ``TX_ENABLE`` clear. The second four are released until their frames have left, which leaves 3,000 cells in bank 0, 1,500 in banks 1 and 3 and none in bank 2. Meanwhile 920 frames of 60 cells (15 a bank) start toward every port and fill the banks evenly, so bank 0 reaches its limit of 15,360 cells with the pool at 55,440 of 61,440. The model predicts 824 admitted and 96 refused. No port may count ``DROP_NO_BUFFER``, ``DROP_ADMISSION`` must equal the model at every port, and every admitted frame must leave whole and in order once the ports are released. A headroom of 65,476 then leaves a bank limit of 15 cells and a pool limit of 60, so a 61-cell frame is refused and a 60-cell frame is admitted only when every count has returned to zero. Under both simulators the counters equalled the model's 824 and 96 and no frame counted in ``DROP_NO_BUFFER`` (``make test-top_bank_admission``). Without the bank limit the same traffic leaves 32 frames without a cell.
      - Bank limit at the reset headroom; no frame without a cell
      - refusal by a bank with the pool below its limit; refusals in pick order; counts back to zero; the limits met with equality
    * - ``top_reassembly_drops``
-     - MAC merge on every port's receive side. In each round a port receives a start fragment of 64 bytes left open, a 71-byte express frame whose terminate is in lane 3, and a start fragment in lane 0 of the next cycle that drops the open frame and is sent whole, so the port's requests come at c + 5, c + 6 and c + 15. Rounds of a second kind add another open fragment before the last start fragment (c + 5, c + 6, c + 17 and c + 26), and rounds of a third kind send twice an open fragment and a start fragment sent whole with no express frame, so the preemptable channel's requests come 8, 12, 9 and 12 cycles apart. Every port runs 24 rounds of each kind back to back in step with the others, then eight phases of 24 rounds of random kinds from a random offset a port, while the host sends 60-byte frames ten cycles apart. Every frame is checked against the model, which takes each drop's request five cycles after the cycle of the delimiter that drops it, and ``MM_ASSEMBLY_ERR`` counts each drop. The bridge's checkers, the request queue's overflow assertion and the arrival rule among them, must not fire. The model's deepest channel queue must stay within three requests and its longest wait for a pick within 26 cycles.
+     - MAC merge on every port's receive side. In each round a port receives a start fragment of 64 bytes left open, a 71-byte express frame whose terminate is in lane 3, and a start fragment in lane 0 of the next cycle that drops the open frame and is sent whole, so the port's requests come at c + 5, c + 6 and c + 15. Rounds of a second kind add another open fragment before the last start fragment (c + 5, c + 6, c + 17 and c + 26), and rounds of a third kind send twice an open fragment and a start fragment sent whole with no express frame, so the preemptable channel's requests come 8, 12, 9 and 12 cycles apart. Every port runs 24 rounds of each kind back to back in step with the others, then eight phases of 24 rounds of random kinds from a random offset a port, while the host sends 60-byte frames ten cycles apart. Every frame is checked against the model, which takes each drop's request five cycles after the cycle of the delimiter that drops it, and ``MM_ASSEMBLY_ERR`` counts each drop. The bridge's checkers, the request queue's overflow assertion and the arrival rule among them, must not fire. The model's deepest channel queue must stay within three requests and its longest wait for a pick within 26 cycles. Under both simulators the model measured at most two requests in a queue and a longest wait of 15 cycles (``make test-top_reassembly_drops``).
      - Requests of reassembly drops at the closest spacings the arrival rule allows without a link fault, on every port at once
      - drop a cycle after an express frame; two drops a round; preemptable requests 8 cycles apart; host at full rate
 
