@@ -67,7 +67,7 @@ Weaknesses
    * - Arbitration age rule
      - No top-level test makes a request wait 16 cycles, so rule 1 of the arbitration is covered only by the classification unit test.
    * - Admission occupancy
-     - The reference model does not follow buffer occupancy, so top-level tests check admission only at thresholds that refuse a copy whatever the queue holds.
+     - The reference model follows buffer occupancy only in ``top_bank_admission``, whose traffic keeps every first-bank choice a tie and keeps frees away from the admissions they could change (verification plan, section Buffer occupancy). The other top-level tests check admission only at thresholds that refuse a copy whatever the queue holds.
    * - Learn skip after maintenance writes
      - The reference model does not know which slots table commands, aging and flush steps take, so a learn skipped after one of them is not predicted. No top-level test depends on it.
    * - MAC merge receive of fragments that are not a multiple of 8 bytes
@@ -151,7 +151,7 @@ Weaknesses
    * - Latent error resets in the model
      - The reference model does not follow scan visits, so it never counts latent error resets (recovery counter 7). ``top_stats`` checks that counter against its own count from the reset rule, at read times where the count is certain, and no other test moves it.
    * - Buffer exhaustion in the model
-     - The model does not follow buffer occupancy. ``top_no_buffer`` names the frames that find no cell from the buffer unit's spare cells (two a bank for each channel), and it reads ``RX_FRAMES`` and ``RX_BYTES`` of such a frame as counting it, which the interface reference does not state. The held frames are cleared by a reset, so their transmission is not checked.
+     - The model does not predict a frame that finds no cell. ``top_no_buffer`` names the frames that find no cell from the buffer unit's spare cells (two a bank for each channel), and it reads ``RX_FRAMES`` and ``RX_BYTES`` of such a frame as counting it, which the interface reference does not state. The held frames are cleared by a reset, so their transmission is not checked.
    * - Counter audit
      - The table of counters and tests in the verification plan was drawn up by reading the tests and the model, not from a coverage run of the counter values.
    * - Run time of the busy-bank and statistics tests
@@ -168,3 +168,7 @@ Weaknesses
      - The egress scheduling section says that a frame of a higher class enqueued after the port's pick waits for one frame. In ``top_tc`` (seed 71, every class express) port 1 had a 60-byte class 7 frame on the line when a 92-byte class 1 frame and a 68-byte class 0 frame, both already read whole, started after a class 6 frame's enqueue and ahead of it. The common strict priority check reports this, so it is off in the transparent clock tests, whose short PTP frames of random classes make the case often.
    * - Open frame when preemption is disabled
      - Found by reading the receive MAC, not reproduced by a test. Clearing ``PREEMPT_ENABLE`` while a preemptable frame is open (between its fragments) closes it in the receiver without an eop beat, and the beat count and CRC are not restarted. The next preemptable frame after preemption is enabled again is then appended to it on channel ``2p + 1``, without a ``sop`` beat, and ends with ``RX_FCS`` and the summed length. Both frames are lost and counted as one FCS error. The interface reference gives no rule for this case. The request rate is not affected, because the joined frame is counted as one frame whose mPackets carry at least 60 bytes.
+   * - Run time of the bank admission test
+     - ``top_bank_admission`` runs 91,435 cycles, which took 3.8 to 4.0 minutes of processor time under the default simulator (5 to 7 minutes on a shared machine) and under one minute under Verilator, past the two minutes that most top-level tests keep to. Bank 0 reaches its limit only with 55,440 cells in the pool, and every admitted frame must then leave.
+   * - Request queue depth reached at the top level
+     - ``top_reassembly_drops`` places a reassembly drop's request a cycle after an express frame's and two requests of a preemptable channel 8 cycles apart, the closest the arrival rule allows short of a link fault, on every port at once with the host at full rate. The model measured a longest wait of 15 cycles for a pick and at most two requests in a channel queue (``make test-top_reassembly_drops``), so no top-level test fills the third entry of the eight-port queue, and no request waits the 16 cycles of the arbitration's age rule. The depth rests on the pick bound of the ingress unit document, not on a test.

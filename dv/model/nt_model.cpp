@@ -125,11 +125,14 @@ void Model::reset() {
   elapsed.reset(time_increment_);
 
   channels_.assign(2 * num_ports_ + 1, std::deque<Request>());
+  arbitration.max_depth.assign(channels_.size(), 0);
+  arbitration.max_wait = 0;
   next_pick_cycle_ = 0;
   pending_ = 0;
   set_written_.assign(MAC_SETS, 0);
   pending_learns_.clear();
   stream.reset();
+  if (buffer) buffer->reset();
   for (auto &port : expected)
     for (auto &queue : port) queue.clear();
   expected_total = 0;
@@ -321,12 +324,18 @@ void Model::receive(const RxFrame &frame) {
   // under 64 bytes: counted by the first rule that applies, and no request
   int error = rx_error(frame);
   bool short_frame = frame.port == HOST_PORT ? error == RX_RUNT : frame.wire_length < 64;
+  if (frame.aborted) short_frame = frame.data.size() < MIN_STORED_LENGTH;
+  if (short_frame && frame.aborted) return;
   if (short_frame) {
     counters_[frame.port][error]++;
     return;
   }
 
   int channel = frame.port == HOST_PORT ? 2 * num_ports_ : 2 * frame.port + (frame.preemptable ? 1 : 0);
+  if (buffer) {
+    uint32_t cells = static_cast<uint32_t>((frame.data.size() + CELL_BYTES - 1) / CELL_BYTES);
+    buffer->receive(frame.id, channel, cells, frame.end_cycle);
+  }
   Request request;
   request.made = frame.end_cycle + RX_REQ_LATENCY;
   request.channel = channel;
@@ -357,6 +366,15 @@ void Model::advance(uint64_t cycle) {
   }
 }
 
+// requests held at the end of a cycle: each is written a cycle before it is made and leaves when picked
+void Model::note_depth(uint64_t cycle) {
+  for (size_t channel = 0; channel < channels_.size(); channel++) {
+    size_t depth = 0;
+    for (const Request &request : channels_[channel]) depth += request.made <= cycle + 1;
+    arbitration.max_depth[channel] = std::max(arbitration.max_depth[channel], depth);
+  }
+}
+
 void Model::pick(uint64_t cycle) {
   int chosen = -1;
   int chosen_rule = 4;
@@ -378,12 +396,18 @@ void Model::pick(uint64_t cycle) {
       chosen_made = head.made;
     }
   }
-  if (chosen < 0) return;
+  if (chosen < 0) {
+    note_depth(cycle);
+    return;
+  }
   Request request = channels_[chosen].front();
   channels_[chosen].pop_front();
+  note_depth(cycle);
+  arbitration.max_wait = std::max(arbitration.max_wait, cycle - request.made);
   pending_--;
   stream.note_pick(cycle);
   decide(request.frame, cycle);
+  if (buffer) buffer->verdict(request.frame.id);
 }
 
 MacEntry *Model::find_entry(uint64_t mac, int vid) {
@@ -464,8 +488,9 @@ void Model::apply_learns(uint64_t slot) {
 }
 
 bool Model::admit(int port, int traffic_class, uint32_t cells) const {
-  // limit: the class, port and pool counts are taken as empty, which holds at the light loads of the tests
   const PortConfig &config = ports_[port];
+  if (buffer) return buffer->admit_copy(port, traffic_class, config, pool_cells_, headroom_cells_);
+  // limit: the class, port and pool counts are taken as empty, which holds at the light loads of the tests
   int64_t n = cells;
   int64_t pool_limit = static_cast<int64_t>(TOTAL_CELLS) - headroom_cells_;
   if (n > pool_limit) return false;
@@ -554,6 +579,7 @@ void Model::enqueue(const RxFrame &frame, const ParsedFrame &parsed, int destina
   // model choice: a port in link fault is otherwise idle, so a copy reaches the head of its queue at once
   if (link_fault_[destination]) {
     counters_[destination][DROP_LINK]++;
+    if (buffer) buffer->delivered(out.id, destination);
     return;
   }
   counters_[destination][TX_FRAMES]++;
@@ -567,6 +593,9 @@ void Model::decide(const RxFrame &frame, uint64_t pick_cycle) {
   int port = frame.port;
   const PortConfig &config = ports_[port];
   auto &count = counters_[port];
+
+  // a frame dropped in reassembly takes its slot and counts nothing here
+  if (frame.aborted) return;
 
   int error = rx_error(frame);
   if (error >= 0) {
@@ -595,10 +624,12 @@ void Model::decide(const RxFrame &frame, uint64_t pick_cycle) {
       count[DROP_NO_DEST]++;
       return;
     }
+    if (buffer) buffer->begin_admission(frame.id);
     for (int destination = 0; destination < MASK_BITS; destination++) {
       if (mask & (1u << destination))
         enqueue(frame, parsed, destination, vid, priority, dei, reason, pick_cycle, directed, refused, outcome);
     }
+    if (buffer) buffer->end_admission();
     if (refused) count[DROP_ADMISSION]++;
   };
 
@@ -669,6 +700,10 @@ void Model::decide(const RxFrame &frame, uint64_t pick_cycle) {
   if (outcome.hit) mask |= outcome.record.split;
   mask &= existing_mask() & vlan_table_[vid].member & ~(1u << port);
   finish(mask, reason);
+}
+
+void Model::delivered(const TxFrame &frame) {
+  if (buffer) buffer->delivered(frame.id, frame.port);
 }
 
 // entries past two aging periods are gone, and one written with its hit flag clear past one
