@@ -25,13 +25,14 @@ CHECK = dv/scripts/check
 TESTS :=
 include $(sort $(wildcard dv/unit/*/test.mk)) $(wildcard dv/top/test.mk)
 
-.PHONY: help lint elab test mutants mutant-proofs model synth clean
+.PHONY: help lint elab test coverage mutants mutant-proofs model synth clean
 
 help:
 	@echo "make lint      Verilator and slang on the default, min and max builds"
 	@echo "make elab      synthesis lint of the same builds"
 	@echo "make test      every registered test (TESTS=name.. for a subset)"
 	@echo "make test-NAME one test, built in build/NAME/"
+	@echo "make coverage  every test under Verilator with line and branch coverage (not part of CI)"
 	@echo "make formal    proofs of the bank write and ingress arbiters (not part of CI)"
 	@echo "make mutants   mutation runs of the enabled units"
 	@echo "make mutant-proofs  equivalence proofs of surviving mutants (not part of CI)"
@@ -60,6 +61,16 @@ TEST_ORDER = $(filter $(SLOW_TESTS),$(TESTS)) $(filter-out $(SLOW_TESTS),$(TESTS
 test:
 	@TEST_LOG_DIR=$(TEST_BUILD)/test dv/scripts/run_tests $(if $(filter file,$(origin TESTS)),--all) \
 	  $(foreach t,$(TEST_ORDER),$(t):$(or $($(t)_TIMEOUT),$(TEST_TIMEOUT)))
+
+# every registered test under Verilator with coverage, then the merged figures of the design
+COVERAGE_BUILD = $(TEST_BUILD)/coverage
+COVERAGE_TARGET = 90
+
+coverage:
+	@$(MAKE) --no-print-directory test SIM=verilator COVERAGE=1 TEST_BUILD=$(COVERAGE_BUILD) \
+	  $(if $(filter file,$(origin TESTS)),TESTS="$(TESTS)")
+	@$(CHECK) coverage dv/scripts/coverage_report $(COVERAGE_BUILD) $(COVERAGE_TARGET) && \
+	  cat build/check/coverage.log
 
 # one proof job a property group, named SBYFILE-TASK
 FORMAL_DIR = dv/formal

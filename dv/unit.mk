@@ -18,6 +18,11 @@ sim_compiler_sim2 = $(SIM2_VERILATE)
 UNIT_FLAGS = --binary --assert --x-assign unique --x-initial unique --build-jobs $(BUILD_JOBS)
 UNIT_RUN_ARGS = +verilator+seed+$(TEST_SEED) +verilator+rand+reset+2
 
+# line and branch coverage under Verilator, one data file a test
+COVERAGE ?= 0
+COVERAGE_FLAGS = $(if $(filter 1,$(COVERAGE)),--coverage-line)
+unit_coverage_args = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(1)/coverage.dat)
+
 define unit_test
 TESTS += $(1)
 $(1)_DIR = $$(TEST_BUILD)/$(1)
@@ -25,11 +30,11 @@ $(1)_DIR = $$(TEST_BUILD)/$(1)
 .PHONY: build-$(1) run-$(1) test-$(1)
 build-$(1):
 	@mkdir -p $$($(1)_DIR)
-	$$(sim_compiler_$$(or $$($(1)_SIM),$$(SIM))) $$(UNIT_FLAGS) $$(LINT_CFG) --top-module $$($(1)_TOP) -Mdir $$($(1)_DIR)/obj $$($(1)_FLAGS) $$($(1)_FILES)
+	$$(sim_compiler_$$(or $$($(1)_SIM),$$(SIM))) $$(UNIT_FLAGS) $$(COVERAGE_FLAGS) $$(LINT_CFG) --top-module $$($(1)_TOP) -Mdir $$($(1)_DIR)/obj $$($(1)_FLAGS) $$($(1)_FILES)
 
 run-$(1):
-	$$($(1)_DIR)/obj/V$$($(1)_TOP) $$(UNIT_RUN_ARGS)
+	$$($(1)_DIR)/obj/V$$($(1)_TOP) $$(UNIT_RUN_ARGS) $$(call unit_coverage_args,$$($(1)_DIR))
 
 test-$(1): build-$(1)
-	$$($(1)_DIR)/obj/V$$($(1)_TOP) $$(UNIT_RUN_ARGS)
+	$$($(1)_DIR)/obj/V$$($(1)_TOP) $$(UNIT_RUN_ARGS) $$(call unit_coverage_args,$$($(1)_DIR))
 endef

@@ -7,6 +7,9 @@
 
 #include "Vtb_nt_bridge.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace nt {
 
@@ -118,7 +121,14 @@ void Bench::fatal(const std::string &text) {
   printf("FAIL %s (%llu errors)\n", options.test.c_str(), static_cast<unsigned long long>(errors + 1));
   fflush(stdout);
   dut_->final();
+  write_coverage();
   std::exit(1);
+}
+
+void Bench::write_coverage() {
+#if VM_COVERAGE
+  context_->coveragep()->write((options.out_dir + "/coverage.dat").c_str());
+#endif
 }
 
 // clock
@@ -824,6 +834,7 @@ int Bench::finish() {
          static_cast<unsigned long long>(errors));
   printf("%s %s\n", errors ? "FAIL" : "PASS", options.test.c_str());
   fflush(stdout);
+  write_coverage();
   return errors ? 1 : 0;
 }
 

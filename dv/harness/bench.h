@@ -114,6 +114,7 @@ class Bench {
   void error(const std::string &text);
   void note(const std::string &text);
   [[noreturn]] void fatal(const std::string &text);
+  void write_coverage();
 
   Options options;
   Model model;

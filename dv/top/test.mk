@@ -13,7 +13,7 @@ TOP_OPT_min ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 TOP_OPT_max ?= $(TOP_OPT_min)
 TOP_OPT_check ?= $(TOP_OPT_min)
 TOP_CFLAGS = -std=c++17 $(addprefix -I,$(abspath dv/harness dv/model dv/top dv/tests/cases/top))
-TOP_FLAGS = --cc --exe --build --assert -Wno-fatal -Wno-lint -Wno-style \
+TOP_FLAGS = --cc --exe --build --assert $(COVERAGE_FLAGS) -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique --top-module tb_nt_bridge -o Vtb_nt_bridge \
   -LDFLAGS -lz
 
