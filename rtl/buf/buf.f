@@ -1,5 +1,6 @@
 rtl/buf/nt_buf_arb.sv
 rtl/buf/nt_buf_write.sv
+rtl/buf/nt_buf_line.sv
 rtl/buf/nt_buf_free.sv
 rtl/buf/nt_buf_bank.sv
 rtl/buf/nt_buf_balance.sv

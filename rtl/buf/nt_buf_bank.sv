@@ -2,27 +2,15 @@ module nt_buf_bank
   import nt_pkg::*;
 #(
     parameter int NUM_BANKS = 4,
-    parameter int NUM_CHANNELS = 17,
-    parameter int BANK = 0,
+    parameter int NUM_LINES = 9,
     localparam int BANK_CELLS = TOTAL_CELLS / NUM_BANKS,
     localparam int BANK_CELL_W = $clog2(BANK_CELLS)
 ) (
     input logic clk,
     input logic rst_n,
 
-    input  logic  [NUM_CHANNELS-1:0]                head_valid,
-    input  logic  [NUM_CHANNELS-1:0][   BANK_W-1:0] head_bank,
-    input  logic  [NUM_CHANNELS-1:0][CELL_BITS-1:0] head_data,
-    input  cell_t [NUM_CHANNELS-1:0]                head_cell,
-    input  logic  [NUM_CHANNELS-1:0]                head_link_valid,
-    input  cell_t [NUM_CHANNELS-1:0]                head_link_cell,
-    input  logic  [NUM_CHANNELS-1:0]                next_valid,
-    input  logic  [NUM_CHANNELS-1:0][   BANK_W-1:0] next_bank,
-    input  logic  [NUM_CHANNELS-1:0][CELL_BITS-1:0] next_data,
-    input  cell_t [NUM_CHANNELS-1:0]                next_cell,
-    input  logic  [NUM_CHANNELS-1:0]                next_link_valid,
-    input  cell_t [NUM_CHANNELS-1:0]                next_link_cell,
-    output logic  [NUM_CHANNELS-1:0]                write_grant,
+    input logic        [NUM_LINES-1:0] write_valid,
+    input cell_write_t [NUM_LINES-1:0] write_entry,
 
     input  logic                    read_valid,
     input  logic  [BANK_CELL_W-1:0] read_cell,
@@ -31,19 +19,7 @@ module nt_buf_bank
     output cell_t                   rsp_link
 );
 
-  // each channel offers its head or the entry behind it, never both to one bank
-  logic [NUM_CHANNELS-1:0] offer_head;
-  logic [NUM_CHANNELS-1:0] offer_next;
-  logic [NUM_CHANNELS-1:0] write_req;
-
-  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_offer
-    assign offer_head[c] = head_valid[c] && head_bank[c] == BANK_W'(BANK);
-    assign offer_next[c] = next_valid[c] && next_bank[c] == BANK_W'(BANK);
-  end
-
-  assign write_req = offer_head | offer_next;
-
-  // one cell write and one link write a cycle
+  // the lines write in fixed slots, at most one a cycle
   logic                   data_write;
   logic [BANK_CELL_W-1:0] data_addr;
   logic [  CELL_BITS-1:0] data_in;
@@ -51,36 +27,20 @@ module nt_buf_bank
   logic [BANK_CELL_W-1:0] link_addr;
   logic [BANK_CELL_W-1:0] link_in;
 
-  nt_buf_arb #(
-      .N(NUM_CHANNELS)
-  ) u_write_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (write_req),
-      .advance(1'b1),
-      .grant  (write_grant)
-  );
-
   always_comb begin
-    data_write = write_req != '0;
+    data_write = write_valid != '0;
     data_addr = '0;
     data_in = '0;
     link_write = 1'b0;
     link_addr = '0;
     link_in = '0;
-    for (int c = 0; c < NUM_CHANNELS; c++) begin
-      if (write_grant[c] && offer_next[c]) begin
-        data_addr |= next_cell[c][BANK_CELL_W-1:0];
-        data_in |= next_data[c];
-        link_write |= next_link_valid[c];
-        link_addr |= next_link_cell[c][BANK_CELL_W-1:0];
-        link_in |= next_cell[c][BANK_CELL_W-1:0];
-      end else if (write_grant[c]) begin
-        data_addr |= head_cell[c][BANK_CELL_W-1:0];
-        data_in |= head_data[c];
-        link_write |= head_link_valid[c];
-        link_addr |= head_link_cell[c][BANK_CELL_W-1:0];
-        link_in |= head_cell[c][BANK_CELL_W-1:0];
+    for (int l = 0; l < NUM_LINES; l++) begin
+      if (write_valid[l]) begin
+        data_addr |= write_entry[l].index[BANK_CELL_W-1:0];
+        data_in |= write_entry[l].data;
+        link_write |= write_entry[l].link_valid;
+        link_addr |= write_entry[l].link_cell[BANK_CELL_W-1:0];
+        link_in |= write_entry[l].index[BANK_CELL_W-1:0];
       end
     end
   end

@@ -3,12 +3,9 @@ module nt_buf_write
 #(
     parameter int NUM_BANKS = 4,
     parameter int CHANNEL = 0,
-    parameter int CELL_FIFO_DEPTH = 8,
     parameter int PENDING_DEPTH = 128,
     parameter int FRAME_DEPTH = 32,
     parameter int SPARE_DEPTH = 2,
-    localparam int FIFO_PTR_W = $clog2(CELL_FIFO_DEPTH),
-    localparam int FIFO_COUNT_W = $clog2(CELL_FIFO_DEPTH + 1),
     localparam int PEND_PTR_W = $clog2(PENDING_DEPTH),
     localparam int PEND_ENTRY_W = BANK_W + CELL_W,
     localparam int SPARE_COUNT_W = $clog2(SPARE_DEPTH + 1),
@@ -31,21 +28,10 @@ module nt_buf_write
     input  logic  [NUM_BANKS-1:0] refill_valid,
     input  cell_t [NUM_BANKS-1:0] refill_cell,
 
-    output logic                  head_valid,
-    output logic  [   BANK_W-1:0] head_bank,
-    output cell_t                 head_cell,
-    output logic  [CELL_BITS-1:0] head_data,
-    output logic                  head_link_valid,
-    output cell_t                 head_link_cell,
-    input  logic                  head_grant,
-
-    output logic                  next_valid,
-    output logic  [   BANK_W-1:0] next_bank_out,
-    output cell_t                 next_cell,
-    output logic  [CELL_BITS-1:0] next_data,
-    output logic                  next_link_valid,
-    output cell_t                 next_link_cell,
-    input  logic                  next_grant,
+    input  logic        [NUM_BANKS-1:0]             room,
+    output logic        [          1:0]             push_valid,
+    output logic        [          1:0][BANK_W-1:0] push_bank,
+    output cell_write_t [          1:0]             push_entry,
 
     output logic   done_valid,
     output frame_t done_frame,
@@ -90,16 +76,6 @@ module nt_buf_write
   cell_t                     spare_q          [      NUM_BANKS] [SPARE_DEPTH];
   logic  [SPARE_COUNT_W-1:0] spare_count_q    [      NUM_BANKS];
 
-  // cell FIFO
-  logic  [    CELL_BITS-1:0] fifo_data_q      [CELL_FIFO_DEPTH];
-  logic  [       BANK_W-1:0] fifo_bank_q      [CELL_FIFO_DEPTH];
-  cell_t                     fifo_cell_q      [CELL_FIFO_DEPTH];
-  logic                      fifo_link_valid_q[CELL_FIFO_DEPTH];
-  cell_t                     fifo_link_cell_q [CELL_FIFO_DEPTH];
-  logic  [   FIFO_PTR_W-1:0] fifo_read_q;
-  logic  [   FIFO_PTR_W-1:0] fifo_write_q;
-  logic  [ FIFO_COUNT_W-1:0] fifo_count_q;
-
   // pending list
   logic  [     PEND_PTR_W:0] pend_write_q;
   logic  [     PEND_PTR_W:0] pend_head_q;
@@ -115,6 +91,7 @@ module nt_buf_write
   logic  [FRAME_CELLS_W-1:0] cells;
   logic  [    NUM_BANKS-1:0] have_last;
   logic  [    CELL_BITS-1:0] cell_now;
+  logic                      abort_now;
   logic                      complete;
   logic                      qualify_now;
   logic                      hold_now;
@@ -131,7 +108,10 @@ module nt_buf_write
     cell_now[slot*BEAT_BITS+:BEAT_BITS] = beat_data;
   end
 
-  assign complete = beat_valid && (slot == 2'(BEATS_PER_CELL - 1) || beat_eop);
+  // the empty eop beat of a frame aborted in reassembly closes no cell, because the frame is
+  // dropped and its beat may come right after another frame's on the line
+  assign abort_now = beat_eop && beat_err == RX_ABORT;
+  assign complete = beat_valid && !abort_now && (slot == 2'(BEATS_PER_CELL - 1) || beat_eop);
   assign qualify_now = beat_valid && !qualified && frame_beat == 3'(QUALIFY_BEAT) &&
       (!beat_eop || beat_keep[QUALIFY_KEEP_BIT]);
   assign hold_now = beat_valid && !qualified && !qualify_now && slot == 2'(BEATS_PER_CELL - 1);
@@ -143,7 +123,7 @@ module nt_buf_write
   logic [SEL_W-1:0] sel_a;
   logic [SEL_W-1:0] sel_b;
   logic spares_ok;
-  logic fifo_ok;
+  logic room_ok;
   logic pend_ok;
   logic [PEND_PTR_W:0] pend_stored;
   logic [PEND_PTR_W+1:0] pend_used;
@@ -167,9 +147,9 @@ module nt_buf_write
   assign pend_stored = pend_write_q - pend_head_q;
   assign pend_used = (PEND_PTR_W + 2)'(pend_stored) + (PEND_PTR_W + 2)'(late_valid_q);
   assign spares_ok = spare_count_q[sel_a] != '0 && (want != 2'd2 || spare_count_q[sel_b] != '0);
-  assign fifo_ok = 32'(fifo_count_q) + 32'(want) <= CELL_FIFO_DEPTH;
+  assign room_ok = room[sel_a] && (want != 2'd2 || room[sel_b]);
   assign pend_ok = 32'(pend_used) + 32'(want) <= PENDING_DEPTH;
-  assign assign_ok = want != 2'd0 && !nobuf && spares_ok && fifo_ok && pend_ok;
+  assign assign_ok = want != 2'd0 && !nobuf && spares_ok && room_ok && pend_ok;
   assign take = assign_ok ? want : 2'd0;
 
   // cells given out this beat
@@ -312,71 +292,16 @@ module nt_buf_write
     end
   end
 
-  // cell FIFO, two pushes when a frame qualifies and two cells offered to the banks: the
-  // entry behind the head may be written first when it goes to another bank, so that a frame's
-  // first two cells never wait on each other
-  logic [FIFO_PTR_W-1:0] fifo_write_b;
-  logic [FIFO_PTR_W-1:0] fifo_next;
-  logic next_written_q;
-  logic [1:0] fifo_pop;
-
-  assign fifo_write_b = fifo_write_q + 1'b1;
-  assign fifo_next = fifo_read_q + 1'b1;
-  assign fifo_pop = head_grant ? ((next_written_q || next_grant) ? 2'd2 : 2'd1) : 2'd0;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      next_written_q <= 1'b0;
-    end else if (head_grant) begin
-      next_written_q <= 1'b0;
-    end else if (next_grant) begin
-      next_written_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (take != 2'd0) begin
-      fifo_data_q[fifo_write_q] <= (take == 2'd2) ? held_q : cell_now;
-      fifo_bank_q[fifo_write_q] <= bank_a;
-      fifo_cell_q[fifo_write_q] <= cell_a;
-      fifo_link_valid_q[fifo_write_q] <= (take == 2'd1) && link_a_valid;
-      fifo_link_cell_q[fifo_write_q] <= link_a_cell;
-    end
-    if (take == 2'd2) begin
-      fifo_data_q[fifo_write_b] <= cell_now;
-      fifo_bank_q[fifo_write_b] <= bank_b;
-      fifo_cell_q[fifo_write_b] <= cell_b;
-      fifo_link_valid_q[fifo_write_b] <= 1'b0;
-      fifo_link_cell_q[fifo_write_b] <= '0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fifo_read_q  <= '0;
-      fifo_write_q <= '0;
-      fifo_count_q <= '0;
-    end else begin
-      fifo_write_q <= fifo_write_q + FIFO_PTR_W'(take);
-      fifo_read_q  <= fifo_read_q + FIFO_PTR_W'(fifo_pop);
-      fifo_count_q <= fifo_count_q + FIFO_COUNT_W'(take) - FIFO_COUNT_W'(fifo_pop);
-    end
-  end
-
-  assign head_valid = fifo_count_q != '0;
-  assign head_bank = fifo_bank_q[fifo_read_q];
-  assign head_cell = fifo_cell_q[fifo_read_q];
-  assign head_data = fifo_data_q[fifo_read_q];
-  assign head_link_valid = fifo_link_valid_q[fifo_read_q];
-  assign head_link_cell = fifo_link_cell_q[fifo_read_q];
-
-  assign next_valid = fifo_count_q > FIFO_COUNT_W'(1) && !next_written_q &&
-      fifo_bank_q[fifo_next] != head_bank;
-  assign next_bank_out = fifo_bank_q[fifo_next];
-  assign next_cell = fifo_cell_q[fifo_next];
-  assign next_data = fifo_data_q[fifo_next];
-  assign next_link_valid = fifo_link_valid_q[fifo_next];
-  assign next_link_cell = fifo_link_cell_q[fifo_next];
+  // cells to the line's bank queues, two when a frame qualifies
+  assign push_valid = {take == 2'd2, take != 2'd0};
+  assign push_bank = {bank_b, bank_a};
+  assign push_entry[0] = '{
+          index: cell_a,
+          data: (take == 2'd2) ? held_q : cell_now,
+          link_valid: take == 2'd1 && link_a_valid,
+          link_cell: link_a_cell
+      };
+  assign push_entry[1] = '{index: cell_b, data: cell_now, link_valid: 1'b0, link_cell: '0};
 
   // pending list: one write a cycle, a second cell waits a cycle in the late slot
   logic [PEND_ENTRY_W-1:0] entry_a;

@@ -3,7 +3,9 @@ module nt_buffer
 #(
     parameter int NUM_PORTS = 8,
     localparam int NUM_BANKS = NUM_PORTS / 2,
-    localparam int NUM_CHANNELS = 2 * NUM_PORTS + 1
+    localparam int NUM_CHANNELS = 2 * NUM_PORTS + 1,
+    localparam int NUM_LINES = NUM_PORTS + 1,
+    localparam int LINE_QUEUE_DEPTH = (NUM_BANKS == 2) ? 3 : 2
 ) (
     input  logic                clk,
     input  logic                rst_n,
@@ -26,21 +28,12 @@ module nt_buffer
   logic [NUM_BANKS-1:0][CELL_COUNT_W-1:0] free_count;
   logic [NUM_BANKS-1:0][BANK_W-1:0] best_bank;
 
-  logic [NUM_CHANNELS-1:0] head_valid;
-  logic [NUM_CHANNELS-1:0][BANK_W-1:0] head_bank;
-  cell_t [NUM_CHANNELS-1:0] head_cell;
-  logic [NUM_CHANNELS-1:0][CELL_BITS-1:0] head_data;
-  logic [NUM_CHANNELS-1:0] head_link_valid;
-  cell_t [NUM_CHANNELS-1:0] head_link_cell;
-  logic [NUM_CHANNELS-1:0] head_grant;
-  logic [NUM_CHANNELS-1:0] next_valid;
-  logic [NUM_CHANNELS-1:0][BANK_W-1:0] next_bank;
-  cell_t [NUM_CHANNELS-1:0] next_cell;
-  logic [NUM_CHANNELS-1:0][CELL_BITS-1:0] next_data;
-  logic [NUM_CHANNELS-1:0] next_link_valid;
-  cell_t [NUM_CHANNELS-1:0] next_link_cell;
-  logic [NUM_CHANNELS-1:0] next_grant;
-  logic [NUM_BANKS-1:0][NUM_CHANNELS-1:0] bank_write_grant;
+  logic [NUM_CHANNELS-1:0][NUM_BANKS-1:0] room;
+  logic [NUM_CHANNELS-1:0][1:0] push_valid;
+  logic [NUM_CHANNELS-1:0][1:0][BANK_W-1:0] push_bank;
+  cell_write_t [NUM_CHANNELS-1:0][1:0] push_entry;
+  logic [NUM_LINES-1:0][NUM_BANKS-1:0] line_write_valid;
+  cell_write_t [NUM_LINES-1:0][NUM_BANKS-1:0] line_write_entry;
 
   logic [NUM_CHANNELS-1:0] ret_valid;
   logic [NUM_CHANNELS-1:0][BANK_W-1:0] ret_bank;
@@ -61,12 +54,8 @@ module nt_buffer
     end
 
     always_comb begin
-      head_grant[c] = 1'b0;
-      next_grant[c] = 1'b0;
-      ret_grant[c]  = 1'b0;
+      ret_grant[c] = 1'b0;
       for (int b = 0; b < NUM_BANKS; b++) begin
-        head_grant[c] |= bank_write_grant[b][c] && head_bank[c] == BANK_W'(b);
-        next_grant[c] |= bank_write_grant[b][c] && next_bank[c] == BANK_W'(b) && next_valid[c];
         ret_grant[c] |= bank_ret_grant[b][c];
       end
     end
@@ -89,20 +78,10 @@ module nt_buffer
         .refill_req     (refill_req[c]),
         .refill_valid   (refill_valid_c),
         .refill_cell    (refill_cell),
-        .head_valid     (head_valid[c]),
-        .head_bank      (head_bank[c]),
-        .head_cell      (head_cell[c]),
-        .head_data      (head_data[c]),
-        .head_link_valid(head_link_valid[c]),
-        .head_link_cell (head_link_cell[c]),
-        .head_grant     (head_grant[c]),
-        .next_valid     (next_valid[c]),
-        .next_bank_out  (next_bank[c]),
-        .next_cell      (next_cell[c]),
-        .next_data      (next_data[c]),
-        .next_link_valid(next_link_valid[c]),
-        .next_link_cell (next_link_cell[c]),
-        .next_grant     (next_grant[c]),
+        .room           (room[c]),
+        .push_valid     (push_valid[c]),
+        .push_bank      (push_bank[c]),
+        .push_entry     (push_entry[c]),
         .done_valid     (wr_done.valid[c]),
         .done_frame     (wr_done.frame[c]),
         .verdict_valid  (verdict_valid[c]),
@@ -114,39 +93,58 @@ module nt_buffer
     );
   end
 
+  // receive lines: a port's two channels, or the host channel, write in their own bank slots
+  for (genvar l = 0; l < NUM_LINES; l++) begin : g_line
+    localparam int FirstChannel = 2 * l;
+    localparam int Inputs = (l == NUM_PORTS) ? 1 : 2;
+
+    nt_buf_line #(
+        .NUM_BANKS  (NUM_BANKS),
+        .NUM_LINES  (NUM_LINES),
+        .LINE       (l),
+        .NUM_INPUTS (Inputs),
+        .QUEUE_DEPTH(LINE_QUEUE_DEPTH)
+    ) u_line (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .beat_valid (rx.valid[FirstChannel+:Inputs]),
+        .push_valid (push_valid[FirstChannel+:Inputs]),
+        .push_bank  (push_bank[FirstChannel+:Inputs]),
+        .push_entry (push_entry[FirstChannel+:Inputs]),
+        .room       (room[FirstChannel+:Inputs]),
+        .write_valid(line_write_valid[l]),
+        .write_entry(line_write_entry[l])
+    );
+  end
+
   // banks and their free lists
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     logic [NUM_CHANNELS-1:0] refill_req_b;
+    logic [NUM_LINES-1:0] write_valid_b;
+    cell_write_t [NUM_LINES-1:0] write_entry_b;
 
     for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_chan
       assign refill_req_b[c] = refill_req[c][b];
     end
 
+    for (genvar l = 0; l < NUM_LINES; l++) begin : g_line_wire
+      assign write_valid_b[l] = line_write_valid[l][b];
+      assign write_entry_b[l] = line_write_entry[l][b];
+    end
+
     nt_buf_bank #(
-        .NUM_BANKS   (NUM_BANKS),
-        .NUM_CHANNELS(NUM_CHANNELS),
-        .BANK        (b)
+        .NUM_BANKS(NUM_BANKS),
+        .NUM_LINES(NUM_LINES)
     ) u_bank (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .head_valid     (head_valid),
-        .head_bank      (head_bank),
-        .head_data      (head_data),
-        .head_cell      (head_cell),
-        .head_link_valid(head_link_valid),
-        .head_link_cell (head_link_cell),
-        .next_valid     (next_valid),
-        .next_bank      (next_bank),
-        .next_data      (next_data),
-        .next_cell      (next_cell),
-        .next_link_valid(next_link_valid),
-        .next_link_cell (next_link_cell),
-        .write_grant    (bank_write_grant[b]),
-        .read_valid     (bank_rd.req_valid[b]),
-        .read_cell      (bank_rd.req_cell[b][$clog2(TOTAL_CELLS/NUM_BANKS)-1:0]),
-        .rsp_valid      (bank_rd.rsp_valid[b]),
-        .rsp_data       (bank_rd.rsp_data[b]),
-        .rsp_link       (bank_rd.rsp_link[b])
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .write_valid(write_valid_b),
+        .write_entry(write_entry_b),
+        .read_valid (bank_rd.req_valid[b]),
+        .read_cell  (bank_rd.req_cell[b][$clog2(TOTAL_CELLS/NUM_BANKS)-1:0]),
+        .rsp_valid  (bank_rd.rsp_valid[b]),
+        .rsp_data   (bank_rd.rsp_data[b]),
+        .rsp_link   (bank_rd.rsp_link[b])
     );
 
     nt_buf_free #(

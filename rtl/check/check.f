@@ -22,6 +22,7 @@ rtl/check/nt_meter_bind.sv
 rtl/check/nt_buf_check.sv
 rtl/check/nt_buf_bank_check.sv
 rtl/check/nt_buf_write_check.sv
+rtl/check/nt_buf_line_check.sv
 rtl/check/nt_buf_free_check.sv
 rtl/check/nt_buf_admit_check.sv
 rtl/check/nt_buf_bind.sv

@@ -14,26 +14,38 @@ module nt_buf_bind;
       .credit_port    (credit.port),
       .verdict_valid  (verdict.valid),
       .verdict_channel(verdict.result.channel),
-      .write_grant    (bank_write_grant),
-      .head_valid     (head_valid),
-      .head_bank      (head_bank),
-      .next_valid     (next_valid),
-      .next_bank      (next_bank)
+      .beat_valid     (rx.valid[NUM_CHANNELS-1:0]),
+      .beat_eop       (rx.eop[NUM_CHANNELS-1:0]),
+      .beat_status    (rx.status[NUM_CHANNELS-1:0])
   );
 
   bind nt_buf_bank nt_buf_bank_check #(
-      .NUM_CHANNELS(NUM_CHANNELS)
+      .NUM_LINES(NUM_LINES)
   ) bank_check (
       .clk        (clk),
       .rst_n      (rst_n),
-      .write_req  (write_req),
-      .write_grant(write_grant)
+      .write_valid(write_valid)
+  );
+
+  bind nt_buf_line nt_buf_line_check #(
+      .NUM_BANKS  (NUM_BANKS),
+      .NUM_INPUTS (NUM_INPUTS),
+      .QUEUE_DEPTH(QUEUE_DEPTH)
+  ) line_check (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .beat_valid (beat_valid),
+      .push_valid (push_valid),
+      .push_bank  (push_bank),
+      .room       (room),
+      .queue_push (queue_push),
+      .queue_count(queue_count),
+      .write_valid(write_valid)
   );
 
   bind nt_buf_write nt_buf_write_check #(
-      .CELL_FIFO_DEPTH(CELL_FIFO_DEPTH),
-      .PENDING_DEPTH  (PENDING_DEPTH),
-      .FRAME_DEPTH    (FRAME_DEPTH)
+      .PENDING_DEPTH(PENDING_DEPTH),
+      .FRAME_DEPTH  (FRAME_DEPTH)
   ) write_check (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -47,15 +59,8 @@ module nt_buf_bind;
       .nobuf        (nobuf),
       .spares_ok    (spares_ok),
       .pend_ok      (pend_ok),
-      .fifo_ok      (fifo_ok),
+      .room_ok      (room_ok),
       .cells_next   (cells_next),
-      .fifo_write   (fifo_write_q),
-      .fifo_read    (fifo_read_q),
-      .fifo_count   (fifo_count_q),
-      .head_valid   (head_valid),
-      .head_grant   (head_grant),
-      .next_valid   (next_valid),
-      .next_grant   (next_grant),
       .pend_used    (pend_used),
       .late_valid   (late_valid_q),
       .record_push  (record_push),

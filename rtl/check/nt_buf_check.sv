@@ -4,6 +4,7 @@ module nt_buf_check
     parameter int NUM_PORTS = 8,
     localparam int NUM_BANKS = NUM_PORTS / 2,
     localparam int NUM_CHANNELS = 2 * NUM_PORTS + 1,
+    localparam int NUM_LINES = NUM_PORTS + 1,
     localparam int BANK_CELLS = TOTAL_CELLS / NUM_BANKS
 ) (
     input logic                                       clk,
@@ -17,12 +18,13 @@ module nt_buf_check
     input logic  [NUM_CHANNELS-1:0][      PORT_W-1:0] credit_port,
     input logic                                       verdict_valid,
     input logic  [   CHANNEL_W-1:0]                   verdict_channel,
-    input logic  [   NUM_BANKS-1:0][NUM_CHANNELS-1:0] write_grant,
-    input logic  [NUM_CHANNELS-1:0]                   head_valid,
-    input logic  [NUM_CHANNELS-1:0][      BANK_W-1:0] head_bank,
-    input logic  [NUM_CHANNELS-1:0]                   next_valid,
-    input logic  [NUM_CHANNELS-1:0][      BANK_W-1:0] next_bank
+    input logic  [NUM_CHANNELS-1:0]                   beat_valid,
+    input logic  [NUM_CHANNELS-1:0]                   beat_eop,
+    input rx_status_t [NUM_CHANNELS-1:0]              beat_status
 );
+
+  // the idle cycles a line keeps after an mPacket ends, before the next beat of either channel
+  localparam int LINE_GAP = 2;
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel
     localparam int Port = (c == 2 * NUM_PORTS) ? HOST_PORT : c / 2;
@@ -32,11 +34,6 @@ module nt_buf_check
 
     handle_only_after_eop :
     assert property (@(posedge clk) disable iff (!rst_n) done_valid[c] |-> $past(eop_valid[c]));
-
-    // a channel offers at most one cell to a bank
-    next_to_other_bank :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        next_valid[c] |-> head_valid[c] && next_bank[c] != head_bank[c]);
 
     credit_own_port :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -53,9 +50,46 @@ module nt_buf_check
     read_in_bank :
     assert property (@(posedge clk) disable iff (!rst_n)
         read_valid[b] |-> 32'(read_cell[b]) < BANK_CELLS);
+  end
 
-    one_write_a_cycle :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(write_grant[b]));
+  // the arrival rules on which the write bound rests: one beat a cycle on a line, and a gap
+  // before a beat that follows another channel's beat or an eop; the empty eop beat of a frame
+  // aborted in reassembly takes no cell and is exempt
+  for (genvar l = 0; l < NUM_LINES; l++) begin : g_line
+    localparam int First = 2 * l;
+    localparam int Inputs = (l == NUM_PORTS) ? 1 : 2;
+
+    logic [Inputs-1:0] line_beat;
+    logic [Inputs-1:0] last_channel_q;
+    logic last_eop_q;
+    int idle_q;
+
+    for (genvar i = 0; i < Inputs; i++) begin : g_input
+      assign line_beat[i] = beat_valid[First+i] &&
+          !(beat_eop[First+i] && beat_status[First+i].err == RX_ABORT);
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        last_channel_q <= '0;
+        last_eop_q <= 1'b1;
+        idle_q <= LINE_GAP;
+      end else if (line_beat != '0) begin
+        last_channel_q <= line_beat;
+        last_eop_q <= (beat_eop[First+:Inputs] & line_beat) != '0;
+        idle_q <= 0;
+      end else if (idle_q < LINE_GAP) begin
+        idle_q <= idle_q + 1;
+      end
+    end
+
+    one_beat_a_line :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(line_beat));
+
+    gap_before_new_packet :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        line_beat != '0 && (last_eop_q || line_beat != last_channel_q) |-> idle_q >= LINE_GAP)
+    else $error("line %0d: beat after %0d idle cycles", l, idle_q);
   end
 
   verdict_channel_present :

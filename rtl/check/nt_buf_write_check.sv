@@ -1,12 +1,8 @@
 module nt_buf_write_check
   import nt_pkg::*;
 #(
-    parameter int CELL_FIFO_DEPTH = 8,
     parameter int PENDING_DEPTH = 128,
     parameter int FRAME_DEPTH = 8,
-    parameter int WRITE_WAIT_MAX = 16,
-    localparam int FIFO_PTR_W = $clog2(CELL_FIFO_DEPTH),
-    localparam int FIFO_COUNT_W = $clog2(CELL_FIFO_DEPTH + 1),
     localparam int PEND_PTR_W = $clog2(PENDING_DEPTH),
     localparam int RECORD_W = 1 + FRAME_CELLS_W
 ) (
@@ -22,15 +18,8 @@ module nt_buf_write_check
     input logic                                nobuf,
     input logic                                spares_ok,
     input logic                                pend_ok,
-    input logic                                fifo_ok,
+    input logic                                room_ok,
     input logic    [        FRAME_CELLS_W-1:0] cells_next,
-    input logic    [           FIFO_PTR_W-1:0] fifo_write,
-    input logic    [           FIFO_PTR_W-1:0] fifo_read,
-    input logic    [         FIFO_COUNT_W-1:0] fifo_count,
-    input logic                                head_valid,
-    input logic                                head_grant,
-    input logic                                next_valid,
-    input logic                                next_grant,
     input logic    [           PEND_PTR_W+1:0] pend_used,
     input logic                                late_valid,
     input logic                                record_push,
@@ -62,53 +51,9 @@ module nt_buf_write_check
   frame_within_limit :
   assert property (@(posedge clk) disable iff (!rst_n) cells_next <= FRAME_CELLS_W'(64));
 
-  // the cell FIFO never refuses a cell and never overflows
+  // the line's bank queues never refuse a cell
   cell_fifo_never_full :
-  assert property (@(posedge clk) disable iff (!rst_n) want != '0 && !nobuf |-> fifo_ok);
-
-  cell_fifo_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(fifo_count) <= CELL_FIFO_DEPTH);
-
-  grant_needs_head :
-  assert property (@(posedge clk) disable iff (!rst_n) head_grant |-> head_valid);
-
-  grant_needs_next :
-  assert property (@(posedge clk) disable iff (!rst_n) next_grant |-> next_valid);
-
-  // every cell reaches its bank within the write bound of its push
-  logic [7:0] age[CELL_FIFO_DEPTH];
-
-  always_ff @(posedge clk) begin
-    for (int e = 0; e < CELL_FIFO_DEPTH; e++) begin
-      if (age[e] != 8'hff) begin
-        age[e] <= age[e] + 1'b1;
-      end
-    end
-    if (take != 2'd0) begin
-      age[fifo_write] <= 8'd1;
-    end
-    if (take == 2'd2) begin
-      age[fifo_write+1'b1] <= 8'd1;
-    end
-  end
-
-  logic [7:0] longest_wait;
-  logic write_late_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      longest_wait <= '0;
-      write_late_q <= 1'b0;
-    end else begin
-      write_late_q <= head_valid && 32'(age[fifo_read]) > WRITE_WAIT_MAX;
-      if (head_valid && age[fifo_read] > longest_wait) begin
-        longest_wait <= age[fifo_read];
-      end
-    end
-  end
-
-  cell_written_in_time :
-  assert property (@(posedge clk) disable iff (!rst_n) !write_late_q);
+  assert property (@(posedge clk) disable iff (!rst_n) want != '0 && !nobuf |-> room_ok);
 
   // pending list and frame records
   pending_in_range :

@@ -172,6 +172,13 @@ package nt_pkg;
   } frame_t;
 
   typedef struct packed {
+    cell_t                index;
+    logic [CELL_BITS-1:0] data;
+    logic                 link_valid;
+    cell_t                link_cell;
+  } cell_write_t;
+
+  typedef struct packed {
     logic [CHANNEL_W-1:0] channel;
     logic [PORT_W-1:0]    port;
     logic                 preemptable;

@@ -1,7 +1,7 @@
 BUFFER_TB_FILES = -f $(RTL_DIR)/pkg/pkg.f -f $(RTL_DIR)/if/if.f -f $(RTL_DIR)/common/common.f \
   -f $(RTL_DIR)/buf/buf.f $(RTL_DIR)/check/nt_fifo_check.sv $(RTL_DIR)/check/nt_common_bind.sv \
   $(RTL_DIR)/check/nt_buf_check.sv $(RTL_DIR)/check/nt_buf_bank_check.sv \
-  $(RTL_DIR)/check/nt_buf_write_check.sv \
+  $(RTL_DIR)/check/nt_buf_write_check.sv $(RTL_DIR)/check/nt_buf_line_check.sv \
   $(RTL_DIR)/check/nt_buf_free_check.sv $(RTL_DIR)/check/nt_buf_admit_check.sv \
   $(RTL_DIR)/check/nt_buf_bind.sv dv/unit/buffer/tb_nt_buffer.sv
 
