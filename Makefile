@@ -63,7 +63,7 @@ test:
 
 # one proof job a property group, named SBYFILE-TASK
 FORMAL_DIR = dv/formal
-FORMAL_JOBS = buf_arb-ports8 buf_arb-ports4 ingress_arb-ports8 ingress_arb-ports4
+FORMAL_JOBS = buf_arb-ports8 buf_arb-ports4 buf_line-ports8 buf_line-ports4 buf_line-host8 buf_line-host4 ingress_arb-ports8 ingress_arb-ports4
 FORMAL_TIME_LIMIT ?= 900
 
 .PHONY: formal

@@ -12,10 +12,13 @@ The shared buffer manager (``nt_buffer``) stores every received frame in 32-byte
      - Work
    * - ``nt_buf_write``
      - one a receive channel
-     - cell assembly, bank choice, spare cells, cell FIFO, frame handle, pending list, returns
+     - cell assembly, bank choice, spare cells, frame handle, pending list, returns
+   * - ``nt_buf_line``
+     - one a receive line
+     - bank queues of the line's cells, writes in the line's bank slots
    * - ``nt_buf_bank``
      - one a bank
-     - write arbitration, data RAM and link RAM, reads
+     - write select, data RAM and link RAM, reads
    * - ``nt_buf_free``
      - one a bank
      - free list, free count, refill of the channels' spare cells, free and return arbitration
@@ -38,20 +41,50 @@ The first cell goes to the bank chosen by ``nt_buf_balance`` and cell k to bank 
 
 The first bank is the bank with the most free cells, counted in units of 64 cells. Banks whose counts fall in the same unit are tied, and a tie goes to the channel's preferred bank, which starts at ``(channel / 2) mod NUM_BANKS`` and advances by one bank with every frame. The coarse count makes channels whose frames end in one cycle spread over the banks instead of all taking the single fullest bank, which would put all their first cells on one bank's write port. Once the banks differ by more than one unit, every new frame starts in the fullest bank until they are even again.
 
-Cell indices are taken from spare cells that each channel holds ahead, two for each bank. A cell is given its index when it enters the cell FIFO, so the handle can name the first cell of every bank one cycle after ``eop`` whatever the state of the bank write ports. The writer pulses ``wr_done.valid[c]`` with the handle exactly one cycle after every ``eop`` beat.
+Cell indices are taken from spare cells that each channel holds ahead, two for each bank. A cell is given its index when it is pushed to its line's bank queue, so the handle can name the first cell of every bank one cycle after ``eop`` whatever the state of the bank write ports. The writer pulses ``wr_done.valid[c]`` with the handle exactly one cycle after every ``eop`` beat.
 
-A channel refuses a frame (``nobuf``) when a cell finds no spare in its bank, or when the pending list or the cell FIFO has no room. The frame then writes no more cells, its handle carries ``nobuf`` and the cells it already took, and its drop verdict returns them. The cell FIFO never refuses a cell while the write bound below holds, and an assertion checks it.
+The empty ``eop`` beat of a frame dropped in reassembly (``RX_ABORT``) closes no cell, because that frame is always dropped and the beat can follow an express beat in the next cycle. The handle then counts only the cells completed before it.
 
-Bank write arbitration
-======================
+A channel refuses a frame (``nobuf``) when a cell finds no spare in its bank, or when the pending list or the line's queue for the cell's bank has no room. The frame then writes no more cells, its handle carries ``nobuf`` and the cells it already took, and its drop verdict returns them. The queues never refuse a cell under the arrival rules below, which is proved.
 
-Every channel offers the cell at the head of its FIFO to that cell's bank, and the cell behind it to its own bank when that bank is a different one. Each bank grants one of the cells offered to it a cycle by round robin over the channels, and the granted cell's data and link are written to the bank's RAMs in the grant cycle. A cell written ahead of the head is marked and leaves the FIFO with the head. The second offer lets the two cells of a frame that reaches 60 bytes go to their two banks at once, so neither waits behind the other.
+Bank write slots
+================
 
-The cell FIFO holds eight cells. The bound rests on two facts. First, beats arrive at most one a cycle and a cell holds four beats, so a channel pushes at most two cells in one cycle (when a frame reaches 60 bytes), at most one in the next cycle, and otherwise at most one in four cycles. Second, every cell is written within 16 cycles of its push (``cell_written_in_time``). In any 16 cycles a channel therefore pushes at most 2 + 1 + 16 / 4 = 7 cells, fewer than eight. ``cell_fifo_never_full`` checks that no cell is ever refused for lack of FIFO room.
+The two channels of a network port share one receive line, and the host channel has a line of its own, so the buffer has ``NUM_LINES = NUM_PORTS + 1`` lines. Each bank takes its writes from the lines in a fixed rotation of ``NUM_LINES`` cycles. Line l owns bank b in the cycles t, counted from the end of reset, for which ``(t - l - 2b) mod NUM_LINES = 0``. In every cycle the banks therefore belong to different lines, and each line meets its banks in bank order two or three cycles apart, once each a rotation, which is the order in which a frame's cells stripe. A line never waits for another line, so its write wait depends on its own traffic only.
 
-Each bank's round robin grants a cell that stays offered within ``NUM_CHANNELS - 1`` cycles of its first offer, 16 cycles in the eight-port build and 8 in the four-port build. A channel keeps its head cell, and the cell behind it when that one goes to another bank, offered until the grant, so each of these two cells is written within that bound. ``make formal`` proves the round-robin part on ``nt_buf_arb`` (jobs ``buf_arb-ports8`` and ``buf_arb-ports4``). The only assumption is that a request, once raised, stays until its grant.
+Each line (``nt_buf_line``) keeps one queue a bank. A pushed cell enters the queue of its bank with its index, data and link write, and in each slot of that bank the oldest cell of the queue is written to the bank's data and link RAMs. A queue takes one cell a cycle. The two cells of a qualifying frame go to two different banks, and a channel gets no room in a cycle in which the other channel of its line has a beat (the express channel keeps the room), which the arrival rules never allow.
 
-The 16-cycle bound from push to write is not proved. A cell further back in the FIFO is offered only when the cells ahead of it have been written, so its wait adds the waits ahead of it, and a bound needs the load on each bank as well. At line rate that load is at most 2.25 cells a cycle against four write ports (1.25 against two in the four-port build), so queues stay short. The worst case is many channels ending short frames in one cycle. With 17 channels ending three-cell frames together, up to 13 cells meet at one bank. The longest waits measured from push to write are in the results table below, and ``cell_written_in_time`` asserts the bound in every test.
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Rotation
+     - Queue depth
+     - Write bound, push to write
+     - Write bound, after the handle
+   * - eight ports
+     - 9 cycles
+     - 2 cells
+     - 16 cycles
+     - 15 cycles
+   * - four ports
+     - 5 cycles
+     - 3 cells
+     - 11 cycles
+     - 10 cycles
+
+The four-port build needs the third entry because a frame's cells alternate between two banks, so a 72-byte frame pushes two cells to one bank in consecutive cycles. The depth alone bounds the wait to one rotation a queue entry, 18 cycles in the eight-port build and 15 in the four-port build, whatever the traffic, because a cell that finds its queue full is refused. The bounds in the table are tighter and rest on the arrival rules that the port MACs and the host port keep:
+
+* at most one beat a cycle on a line, the express and preemptable channels together;
+* no beat on the line in the two cycles after the last beat of an mPacket (a frame, or a fragment of a preemptable frame), which the FCS or mCRC, the receive gap of five bytes and the next preamble fill;
+* a preemptable frame is cut only after eight beats of its fragment, because a fragment other than the last holds at least 64 bytes and a multiple of eight (MAC merge sublayer, Receive);
+* the empty ``eop`` beat of a frame dropped in reassembly may come in any cycle, and takes no cell.
+
+The proof leaves the first bank of each frame free, and lets a channel refuse a frame for another cause (no spare, a full pending list) in any cycle.
+
+``make formal`` proves the bounds on ``nt_buf_line`` for one line, whose pushes are made from free beats by the cell writer's rules. Its jobs are ``buf_line-ports8`` and ``buf_line-ports4`` for a network line and ``buf_line-host8`` and ``buf_line-host4`` for the host line. Each proves that every cell is written within the bound of its push, that no cell is ever refused for lack of queue room, and that the line writes a bank exactly in its slots when it holds a cell for it. The lines differ only in their slot phase at reset, and an idle line passes through every phase with empty queues, so the proof of line 0 covers every line. The last cell of a frame is pushed in its ``eop`` cycle, so every cell is written 15 cycles after the handle at the latest, before the earliest verdict 18 cycles after ``eop``.
+
+In simulation ``nt_buf_check`` asserts the arrival rules on every line (``one_beat_a_line``, ``gap_before_new_packet``, ``fragment_before_express``), ``nt_buf_line_check`` asserts the proved bound (``cell_written_in_time``), one push a cycle into room in every queue and the queue counts, ``nt_buf_write_check`` asserts that no cell is refused for lack of room (``cell_fifo_never_full``), and ``nt_buf_bank_check`` that at most one line writes a bank in a cycle.
 
 Free list
 =========
@@ -137,10 +170,10 @@ The testbench ``tb_nt_buffer`` drives ``nt_buffer``'s interfaces directly. A beh
      - Traffic
      - Passes when
    * - random
-     - random lengths with runts and short frames, receive errors, multicast, random drops, blocked ports, tight thresholds on port 2, descriptor shortages, reset in mid-traffic
+     - random lengths with runts and short frames on both channels of every port, preemptable fragments cut for express frames, receive errors, multicast, random drops, blocked ports, tight thresholds on port 2, descriptor shortages, reset in mid-traffic
      - every answer matches the prediction and every byte read matches
    * - align
-     - all 17 channels end minimum frames in one cycle for six frames, then every express channel and the host at line rate with aligned ends, 60 and 65 stored bytes
+     - every preemptable channel and the host end minimum frames in one cycle for six frames, then every express channel and the host at line rate with aligned ends, 60 and 65 stored bytes
      - no frame is refused or dropped
    * - line
      - every express channel and the host at line rate with aligned ends, 60 and 65 stored bytes
@@ -155,6 +188,8 @@ The testbench ``tb_nt_buffer`` drives ``nt_buffer``'s interfaces directly. A beh
      - two-cell frames sent to two blocked ports by their first bank, one port released, then 60-cell frames to a third blocked port
      - no frame of the 60-cell stream is refused; fails (see Headroom)
 
+The receive drivers keep the arrival rules of the bank write slots on every line. A preemptable frame yields its line to a waiting express frame after eight beats of its fragment, and every change of channel on a line, like every new frame, comes after two idle cycles.
+
 The results below are from ``make test-buffer`` (eight ports) and ``make test-buffer4`` (four ports) with ``TEST_SEED=1`` under the default simulator. The wait is the longest time from a cell's push to its write, and the imbalance the largest difference between two banks' free counts.
 
 .. list-table::
@@ -166,36 +201,35 @@ The results below are from ``make test-buffer`` (eight ports) and ``make test-bu
      - Wait, four ports
      - Imbalance, four ports
    * - random
-     - 7
-     - 22
-     - 7
+     - 15
+     - 24
      - 11
+     - 15
    * - align
      - 14
-     - 15
+     - 6
      - 9
      - 4
    * - line
-     - 7
+     - 9
      - 4
-     - 7
-     - 5
+     - 9
+     - 4
    * - imbalance
-     - 7
-     - 39
-     - 3
+     - 9
+     - 29
+     - 6
      - 3
    * - flood
-     - 11
-     - 37
-     - 5
-     - 18
+     - 9
+     - 43
+     - 9
+     - 29
 
-In the first six frames of the align scenario 17 frames end in every cycle of ten, which is more than the pipeline takes, so 138 of their verdicts come later than 50 cycles after ``eop`` in the eight-port build. That phase goes beyond line rate on purpose and is kept as a stress of the write path.
+The longest waits come from cells of both channels of a line meeting at one bank, in the random scenario, and stay within the proved bounds of 16 and 11 cycles.
 
 Limitations
 ===========
 
-* The write bound of the specification (data and links written no later than 8 cycles after the handle, 9 cycles after the push of the last cells) holds at line rate (7 cycles in the line scenario) but not when all 17 channels end three-cell frames together (14 cycles in the align scenario). All writes still end before the earliest verdict, 18 cycles after ``eop``.
-* The 16-cycle bound from push to write, on which the cell FIFO depth rests, is asserted and measured, not proved. Only each bank's grant of an offered cell is proved.
+* The write bounds are proved for the line's write logic under the arrival rules of the bank write slots. That the port MACs and the host port keep those rules is asserted at the buffer's input in every simulation, not proved. A partner that sends non-final fragments shorter than 64 bytes breaks the fragment rule. Its cells can then wait up to the depth bound (18 and 15 cycles) or have their frame refused.
 * The bank imbalance I is not bounded by the first-bank rule, so the headroom formula does not keep allocation from failing under every traffic pattern. ``make test-buffer_stripe`` fails on it (see Headroom).

@@ -15,6 +15,7 @@ module nt_buf_bind;
       .verdict_valid  (verdict.valid),
       .verdict_channel(verdict.result.channel),
       .beat_valid     (rx.valid[NUM_CHANNELS-1:0]),
+      .beat_sop       (rx.sop[NUM_CHANNELS-1:0]),
       .beat_eop       (rx.eop[NUM_CHANNELS-1:0]),
       .beat_status    (rx.status[NUM_CHANNELS-1:0])
   );
@@ -27,10 +28,12 @@ module nt_buf_bind;
       .write_valid(write_valid)
   );
 
+  // the write bounds proved by make formal (jobs buf_line-*)
   bind nt_buf_line nt_buf_line_check #(
-      .NUM_BANKS  (NUM_BANKS),
-      .NUM_INPUTS (NUM_INPUTS),
-      .QUEUE_DEPTH(QUEUE_DEPTH)
+      .NUM_BANKS     (NUM_BANKS),
+      .NUM_INPUTS    (NUM_INPUTS),
+      .QUEUE_DEPTH   (QUEUE_DEPTH),
+      .WRITE_WAIT_MAX((NUM_BANKS == 2) ? 11 : 16)
   ) line_check (
       .clk        (clk),
       .rst_n      (rst_n),

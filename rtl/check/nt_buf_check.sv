@@ -19,12 +19,15 @@ module nt_buf_check
     input logic                                       verdict_valid,
     input logic  [   CHANNEL_W-1:0]                   verdict_channel,
     input logic  [NUM_CHANNELS-1:0]                   beat_valid,
+    input logic  [NUM_CHANNELS-1:0]                   beat_sop,
     input logic  [NUM_CHANNELS-1:0]                   beat_eop,
     input rx_status_t [NUM_CHANNELS-1:0]              beat_status
 );
 
-  // the idle cycles a line keeps after an mPacket ends, before the next beat of either channel
+  // the idle cycles a line keeps after an mPacket ends, before the next beat of either channel,
+  // and the beats a preemptable fragment holds before an express frame can follow it
   localparam int LINE_GAP = 2;
+  localparam int FRAGMENT_BEATS = 8;
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel
     localparam int Port = (c == 2 * NUM_PORTS) ? HOST_PORT : c / 2;
@@ -52,9 +55,10 @@ module nt_buf_check
         read_valid[b] |-> 32'(read_cell[b]) < BANK_CELLS);
   end
 
-  // the arrival rules on which the write bound rests: one beat a cycle on a line, and a gap
-  // before a beat that follows another channel's beat or an eop; the empty eop beat of a frame
-  // aborted in reassembly takes no cell and is exempt
+  // the arrival rules on which the write bound rests: one beat a cycle on a line, a gap before a
+  // beat that follows another channel's beat or an eop, and no express beat after a short
+  // preemptable fragment; the empty eop beat of a frame aborted in reassembly takes no cell and
+  // is exempt
   for (genvar l = 0; l < NUM_LINES; l++) begin : g_line
     localparam int First = 2 * l;
     localparam int Inputs = (l == NUM_PORTS) ? 1 : 2;
@@ -90,6 +94,34 @@ module nt_buf_check
     assert property (@(posedge clk) disable iff (!rst_n)
         line_beat != '0 && (last_eop_q || line_beat != last_channel_q) |-> idle_q >= LINE_GAP)
     else $error("line %0d: beat after %0d idle cycles", l, idle_q);
+
+    if (Inputs == 2) begin : g_fragment
+      logic preempt_open_q;
+      int   fragment_q;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          preempt_open_q <= 1'b0;
+          fragment_q <= 0;
+        end else begin
+          if (beat_valid[First+1]) begin
+            preempt_open_q <= !beat_eop[First+1];
+          end
+          if (line_beat[1]) begin
+            if (beat_sop[First+1] || last_channel_q != 2'b10) begin
+              fragment_q <= 1;
+            end else if (fragment_q < FRAGMENT_BEATS) begin
+              fragment_q <= fragment_q + 1;
+            end
+          end
+        end
+      end
+
+      fragment_before_express :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          line_beat[0] && preempt_open_q && last_channel_q == 2'b10 |-> fragment_q >= FRAGMENT_BEATS)
+      else $error("line %0d: express beat after a fragment of %0d beats", l, fragment_q);
+    end
   end
 
   verdict_channel_present :
