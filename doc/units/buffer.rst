@@ -65,8 +65,8 @@ Each line (``nt_buf_line``) keeps one queue a bank. A pushed cell enters the que
    * - eight ports
      - 9 cycles
      - 2 cells
-     - 16 cycles
      - 15 cycles
+     - 14 cycles
    * - four ports
      - 5 cycles
      - 3 cells
@@ -82,7 +82,7 @@ The four-port build needs the third entry because a frame's cells alternate betw
 
 The proof leaves the first bank of each frame free, and lets a channel refuse a frame for another cause (no spare, a full pending list) in any cycle.
 
-``make formal`` proves the bounds on ``nt_buf_line`` for one line, whose pushes are made from free beats by the cell writer's rules. Its jobs are ``buf_line-ports8`` and ``buf_line-ports4`` for a network line and ``buf_line-host8`` and ``buf_line-host4`` for the host line. Each proves that every cell is written within the bound of its push, that no cell is ever refused for lack of queue room, and that the line writes a bank exactly in its slots when it holds a cell for it. The lines differ only in their slot phase at reset, and an idle line passes through every phase with empty queues, so the proof of line 0 covers every line. The last cell of a frame is pushed in its ``eop`` cycle, so every cell is written 15 cycles after the handle at the latest, before the earliest verdict 18 cycles after ``eop``.
+``make formal`` proves the bounds on ``nt_buf_line`` for one line, whose pushes are made from free beats by the cell writer's rules. Its jobs are ``buf_line-ports8`` and ``buf_line-ports4`` for a network line and ``buf_line-host8`` and ``buf_line-host4`` for the host line. Each proves that every cell is written within the bound of its push, that no cell is ever refused for lack of queue room, and that the line writes a bank exactly in its slots when it holds a cell for it. The lines differ only in their slot phase at reset, and an idle line passes through every phase with empty queues, so the proof of line 0 covers every line. The last cell of a frame is pushed in its ``eop`` cycle, so every cell is written 14 cycles after the handle at the latest, before the earliest verdict 18 cycles after ``eop``.
 
 In simulation ``nt_buf_check`` asserts the arrival rules on every line (``one_beat_a_line``, ``gap_before_new_packet``, ``fragment_before_express``), ``nt_buf_line_check`` asserts the proved bound (``cell_written_in_time``), one push a cycle into room in every queue and the queue counts, ``nt_buf_write_check`` asserts that no cell is refused for lack of room (``cell_fifo_never_full``), and ``nt_buf_bank_check`` that at most one line writes a bank in a cycle.
 
@@ -226,7 +226,7 @@ The results below are from ``make test-buffer`` (eight ports) and ``make test-bu
      - 9
      - 29
 
-The longest waits come from cells of both channels of a line meeting at one bank, in the random scenario, and stay within the proved bounds of 16 and 11 cycles.
+The longest waits come from cells of both channels of a line meeting at one bank, in the random scenario, and stay within the proved bounds of 15 and 11 cycles.
 
 Limitations
 ===========

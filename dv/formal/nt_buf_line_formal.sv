@@ -4,7 +4,7 @@ module nt_buf_line_formal
     parameter int NUM_PORTS = 8,
     parameter int NUM_INPUTS = 2,
     parameter int QUEUE_DEPTH = 2,
-    parameter int WRITE_WAIT = 17,
+    parameter int WRITE_WAIT = 15,
     parameter int LINE_GAP = 2,
     parameter int LINE = 0
 ) (

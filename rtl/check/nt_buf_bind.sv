@@ -33,7 +33,7 @@ module nt_buf_bind;
       .NUM_BANKS     (NUM_BANKS),
       .NUM_INPUTS    (NUM_INPUTS),
       .QUEUE_DEPTH   (QUEUE_DEPTH),
-      .WRITE_WAIT_MAX((NUM_BANKS == 2) ? 11 : 16)
+      .WRITE_WAIT_MAX((NUM_BANKS == 2) ? 11 : 15)
   ) line_check (
       .clk        (clk),
       .rst_n      (rst_n),
