@@ -76,7 +76,8 @@ Each line (``nt_buf_line``) keeps one queue a bank. A pushed cell enters the que
 The four-port build needs the third entry because a frame's cells alternate between two banks, so a 72-byte frame pushes two cells to one bank in consecutive cycles. The depth alone bounds the wait to one rotation a queue entry, 18 cycles in the eight-port build and 15 in the four-port build, whatever the traffic, because a cell that finds its queue full is refused. The bounds in the table are tighter and rest on the arrival rules that the port MACs and the host port keep:
 
 * at most one beat a cycle on a line, the express and preemptable channels together;
-* no beat on the line in the two cycles after the last beat of an mPacket (a frame, or a fragment of a preemptable frame), which the FCS or mCRC, the receive gap of five bytes and the next preamble fill;
+* no beat on the line in the cycle after the last beat of an mPacket (a frame, or a fragment of a preemptable frame), because the FCS or mCRC, the receive gap of five bytes and the next preamble take 17 bytes, and a last word held back for its FCS shortens the gap between beats by one cycle;
+* the ``eop`` beats of two frames of 64 bytes or more on one line at least 10 cycles apart, the request spacing of the interface reference (Ingress processing);
 * a preemptable frame is cut only after eight beats of its fragment, because a fragment other than the last holds at least 64 bytes and a multiple of eight (MAC merge sublayer, Receive);
 * the empty ``eop`` beat of a frame dropped in reassembly may come in any cycle, and takes no cell.
 
@@ -84,7 +85,7 @@ The proof leaves the first bank of each frame free, and lets a channel refuse a 
 
 ``make formal`` proves the bounds on ``nt_buf_line`` for one line, whose pushes are made from free beats by the cell writer's rules. Its jobs are ``buf_line-ports8`` and ``buf_line-ports4`` for a network line and ``buf_line-host8`` and ``buf_line-host4`` for the host line. Each proves that every cell is written within the bound of its push, that no cell is ever refused for lack of queue room, and that the line writes a bank exactly in its slots when it holds a cell for it. The lines differ only in their slot phase at reset, and an idle line passes through every phase with empty queues, so the proof of line 0 covers every line. The last cell of a frame is pushed in its ``eop`` cycle, so every cell is written 14 cycles after the handle at the latest, before the earliest verdict 18 cycles after ``eop``.
 
-In simulation ``nt_buf_check`` asserts the arrival rules on every line (``one_beat_a_line``, ``gap_before_new_packet``, ``fragment_before_express``), ``nt_buf_line_check`` asserts the proved bound (``cell_written_in_time``), one push a cycle into room in every queue and the queue counts, ``nt_buf_write_check`` asserts that no cell is refused for lack of room (``cell_fifo_never_full``), and ``nt_buf_bank_check`` that at most one line writes a bank in a cycle.
+In simulation ``nt_buf_check`` asserts the arrival rules on every line (``one_beat_a_line``, ``gap_before_new_packet``, ``request_eops_apart``, ``fragment_before_express``), ``nt_buf_line_check`` asserts the proved bound (``cell_written_in_time``), one push a cycle into room in every queue and the queue counts, ``nt_buf_write_check`` asserts that no cell is refused for lack of room (``cell_fifo_never_full``), and ``nt_buf_bank_check`` that at most one line writes a bank in a cycle.
 
 Free list
 =========
@@ -188,7 +189,7 @@ The testbench ``tb_nt_buffer`` drives ``nt_buffer``'s interfaces directly. A beh
      - two-cell frames sent to two blocked ports by their first bank, one port released, then 60-cell frames to a third blocked port
      - no frame of the 60-cell stream is refused; fails (see Headroom)
 
-The receive drivers keep the arrival rules of the bank write slots on every line. A preemptable frame yields its line to a waiting express frame after eight beats of its fragment, and every change of channel on a line, like every new frame, comes after two idle cycles.
+The receive drivers keep the arrival rules of the bank write slots on every line, at their limits. A preemptable frame yields its line to a waiting express frame after eight beats of its fragment when at least eight beats remain, every change of channel on a line and every new frame comes after one idle cycle, and the ``eop`` of a frame of 64 bytes or more waits until 10 cycles after the line's last one.
 
 The results below are from ``make test-buffer`` (eight ports) and ``make test-buffer4`` (four ports) with ``TEST_SEED=1`` under the default simulator. The wait is the longest time from a cell's push to its write, and the imbalance the largest difference between two banks' free counts.
 

@@ -4,8 +4,9 @@ module nt_buf_line_formal
     parameter int NUM_PORTS = 8,
     parameter int NUM_INPUTS = 2,
     parameter int QUEUE_DEPTH = 2,
-    parameter int WRITE_WAIT = 15,
-    parameter int LINE_GAP = 2,
+    parameter int WRITE_WAIT = 16,
+    parameter int LINE_GAP = 1,
+    parameter int REQUEST_SPACING = 10,
     parameter int LINE = 0
 ) (
     input logic                                 clk,
@@ -46,15 +47,18 @@ module nt_buf_line_formal
     assume (rst_n == started_q);
   end
 
-  // line: one beat a cycle, LINE_GAP idle cycles after the last beat of an mPacket, and a
-  // preemptable frame cut only after FRAGMENT_BEATS beats of the fragment; the empty eop beat of
-  // an aborted frame may come at any time
+  // line: one beat a cycle, LINE_GAP idle cycles after the last beat of an mPacket, the eops of
+  // frames of 64 bytes or more REQUEST_SPACING cycles apart, and a preemptable frame cut only
+  // after FRAGMENT_BEATS beats of the fragment; the empty eop beat of an aborted frame may come
+  // at any time
   logic                  in_packet_q;
   logic [GAP_W-1:0]      gap_q;
   logic [NUM_INPUTS-1:0] owner_q;
   logic [NUM_INPUTS-1:0] line_beat;
   logic [NUM_INPUTS-1:0] in_frame_q;
   logic [3:0]            packet_beats_q;
+  logic [3:0]            since_request_q;
+  logic [NUM_INPUTS-1:0] request_eop;
 
   assign line_beat = beat_valid & ~beat_abort;
 
@@ -65,6 +69,9 @@ module nt_buf_line_formal
       for (int i = 0; i < NUM_INPUTS; i++) begin
         if (line_beat[i]) begin
           assume (in_packet_q ? owner_q[i] : gap_q == '0);
+        end
+        if (request_eop[i]) begin
+          assume (32'(since_request_q) >= REQUEST_SPACING);
         end
         if (line_beat[i] && packet_end[i] && !beat_eop[i]) begin
           assume (!beat_sop[i] && 32'(packet_beats_q) + 1 >= FRAGMENT_BEATS);
@@ -91,7 +98,13 @@ module nt_buf_line_formal
       owner_q <= '0;
       in_frame_q <= '0;
       packet_beats_q <= '0;
+      since_request_q <= 4'(REQUEST_SPACING);
     end else begin
+      if (request_eop != '0) begin
+        since_request_q <= 4'd1;
+      end else if (32'(since_request_q) < REQUEST_SPACING) begin
+        since_request_q <= since_request_q + 1'b1;
+      end
       if (gap_q != '0) begin
         gap_q <= gap_q - 1'b1;
       end
@@ -162,6 +175,8 @@ module nt_buf_line_formal
     assign bank_a = qualify_now ? first_bank[i] : bank_next_q;
     assign bank_b = next_bank(bank_a);
     assign room_ok[i] = room[i][bank_a] && (want[i] != 2'd2 || room[i][bank_b]);
+    assign request_eop[i] = beat_valid[i] && !beat_abort[i] && beat_eop[i] &&
+        (qualified || qualify_now);
     assign take = (want[i] != '0 && !nobuf[i] && !refuse[i] && room_ok[i]) ? want[i] : 2'd0;
 
     assign push_valid[i] = {take == 2'd2, take != 2'd0};

@@ -25,8 +25,10 @@ module nt_buf_check
 );
 
   // the idle cycles a line keeps after an mPacket ends, before the next beat of either channel,
-  // and the beats a preemptable fragment holds before an express frame can follow it
-  localparam int LINE_GAP = 2;
+  // the cycles between the eops of two frames that make requests, and the beats a preemptable
+  // fragment holds before an express frame can follow it
+  localparam int LINE_GAP = 1;
+  localparam int REQUEST_SPACING = 10;
   localparam int FRAGMENT_BEATS = 8;
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel
@@ -56,22 +58,41 @@ module nt_buf_check
   end
 
   // the arrival rules on which the write bound rests: one beat a cycle on a line, a gap before a
-  // beat that follows another channel's beat or an eop, and no express beat after a short
-  // preemptable fragment; the empty eop beat of a frame aborted in reassembly takes no cell and
-  // is exempt
+  // beat that follows another channel's beat or an eop, request eops apart, and no express beat
+  // after a short preemptable fragment; the empty eop beat of a frame aborted in reassembly takes
+  // no cell and is exempt
   for (genvar l = 0; l < NUM_LINES; l++) begin : g_line
     localparam int First = 2 * l;
     localparam int Inputs = (l == NUM_PORTS) ? 1 : 2;
 
     logic [Inputs-1:0] line_beat;
+    logic [Inputs-1:0] request_eop;
     logic [Inputs-1:0] last_channel_q;
     logic last_eop_q;
     int idle_q;
+    int since_request_q;
 
     for (genvar i = 0; i < Inputs; i++) begin : g_input
       assign line_beat[i] = beat_valid[First+i] &&
           !(beat_eop[First+i] && beat_status[First+i].err == RX_ABORT);
+      assign request_eop[i] = line_beat[i] && beat_eop[First+i] &&
+          makes_request(beat_status[First+i]);
     end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        since_request_q <= REQUEST_SPACING;
+      end else if (request_eop != '0) begin
+        since_request_q <= 1;
+      end else if (since_request_q < REQUEST_SPACING) begin
+        since_request_q <= since_request_q + 1;
+      end
+    end
+
+    request_eops_apart :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        request_eop != '0 |-> since_request_q >= REQUEST_SPACING)
+    else $error("line %0d: request eop %0d cycles after the last", l, since_request_q);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin

@@ -4,7 +4,7 @@ module nt_buf_line_check
     parameter int NUM_BANKS = 4,
     parameter int NUM_INPUTS = 2,
     parameter int QUEUE_DEPTH = 2,
-    parameter int WRITE_WAIT_MAX = 15,
+    parameter int WRITE_WAIT_MAX = 16,
     localparam int COUNT_W = $clog2(QUEUE_DEPTH + 1)
 ) (
     input logic                                          clk,

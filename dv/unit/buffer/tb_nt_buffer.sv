@@ -23,8 +23,9 @@ module tb_nt_buffer
   localparam int STRIPE_LONG_START = 32000;
   localparam int STRIPE_LONG_CELLS = 60;
   localparam int STRIPE_RUN = 62000;
-  localparam int LINE_GAP = 2;
+  localparam int LINE_GAP = 1;
   localparam int MIN_FRAGMENT_BEATS = 8;
+  localparam int REQUEST_SPACING = 10;
 
   typedef enum int {
     SCEN_RANDOM,
@@ -195,6 +196,7 @@ module tb_nt_buffer
   bit line_last_eop[NUM_PORTS];
   int line_idle[NUM_PORTS];
   int line_fragment[NUM_PORTS];
+  int line_request[NUM_PORTS+1];
 
   // classification: frames awaiting their verdict, per channel in order
   int verdict_queue[NUM_CHANNELS][$];
@@ -361,27 +363,47 @@ module tb_nt_buffer
     frames_sent++;
   endfunction
 
+  function automatic int line_of(int c);
+    return (c == HOST_CHANNEL) ? NUM_PORTS : c / 2;
+  endfunction
+
+  // the eop of a frame that makes a request waits until REQUEST_SPACING cycles after the line's
+  // last one, as the receive gap of five bytes gives on the wire
+  function automatic bit ready_to_beat(int c);
+    int id;
+    int remaining;
+    if (!rx_busy[c]) begin
+      return 1'b0;
+    end
+    id = rx_id[c];
+    remaining = frames[id].length - rx_offset[c];
+    return !(remaining <= 8 && frames[id].err != RX_RUNT && frames[id].length >= QUALIFY_BYTES &&
+             cycle - line_request[line_of(c)] < REQUEST_SPACING);
+  endfunction
+
   // pick the channel that may use a port's line this cycle: a beat that starts a new mPacket
-  // needs LINE_GAP idle cycles, express goes first, and a preemptable fragment yields to a
-  // waiting express frame once it holds MIN_FRAGMENT_BEATS beats
+  // needs LINE_GAP idle cycles, express goes first, and a preemptable frame yields to a waiting
+  // express frame only between fragments of at least MIN_FRAGMENT_BEATS beats
   function automatic int line_driver(int p);
     int express;
     int preempt;
     bit gap_done;
     bit preempt_open;
+    bit may_cut;
     express = 2 * p;
     preempt = 2 * p + 1;
     gap_done = line_idle[p] >= LINE_GAP;
     preempt_open = line_last[p] == preempt && !line_last_eop[p];
-    if (rx_busy[preempt] && preempt_open && line_idle[p] == 0 &&
-        line_fragment[p] < MIN_FRAGMENT_BEATS) begin
-      return preempt;
+    may_cut = line_fragment[p] >= MIN_FRAGMENT_BEATS && rx_busy[preempt] &&
+        frames[rx_id[preempt]].length - rx_offset[preempt] >= 8 * MIN_FRAGMENT_BEATS;
+    if (preempt_open && !(rx_busy[express] && may_cut)) begin
+      return ready_to_beat(preempt) ? preempt : -1;
     end
     if (rx_busy[express] && (gap_done || (line_last[p] == express && !line_last_eop[p]))) begin
-      return express;
+      return ready_to_beat(express) ? express : -1;
     end
-    if (rx_busy[preempt] && !rx_busy[express] && (gap_done || preempt_open)) begin
-      return preempt;
+    if (!rx_busy[express] && (gap_done || preempt_open)) begin
+      return ready_to_beat(preempt) ? preempt : -1;
     end
     return -1;
   endfunction
@@ -405,7 +427,7 @@ module tb_nt_buffer
       driver[p] = line_driver(p);
     end
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      if (c != HOST_CHANNEL && driver[c/2] != c) begin
+      if (c != HOST_CHANNEL && driver[c/2] != c || c == HOST_CHANNEL && !ready_to_beat(c)) begin
         continue;
       end
       if (rx_busy[c]) begin
@@ -426,10 +448,14 @@ module tb_nt_buffer
         rx.eop[c] <= remaining <= 8;
         rx.status[c] <= '{err: frames[id].err, length: LEN_W'(frames[id].length)};
         if (c != HOST_CHANNEL) begin
-          line_fragment[c/2] = (c % 2 == 1 && line_last[c/2] == c) ? line_fragment[c/2] + 1 : 1;
+          line_fragment[c/2] = (c % 2 == 1 && line_last[c/2] == c && rx_offset[c] != 0) ?
+              line_fragment[c/2] + 1 : 1;
           line_last[c/2] = c;
           line_last_eop[c/2] = remaining <= 8;
           line_idle[c/2] = 0;
+        end
+        if (remaining <= 8 && frames[id].err != RX_RUNT && frames[id].length >= QUALIFY_BYTES) begin
+          line_request[line_of(c)] = cycle;
         end
         if (remaining <= 8) begin
           frames[id].eop_cycle = cycle;
@@ -964,6 +990,9 @@ module tb_nt_buffer
       line_last_eop[p] = 1'b1;
       line_idle[p] = LINE_GAP;
       line_fragment[p] = 0;
+    end
+    for (int l = 0; l <= NUM_PORTS; l++) begin
+      line_request[l] = -REQUEST_SPACING;
     end
     for (int s = 0; s <= CLASSIFY_LATENCY; s++) begin
       pick_valid[s] = 1'b0;
