@@ -51,7 +51,7 @@ Weaknesses
    * - Two-entry channel request queue
      - The queue is shown sufficient by a counting argument (every request picked within 18 cycles) from the pick properties that ``make formal`` proves and from a request spacing of 10 cycles a port and for the host. A proof of queues and arbiter together (``make formal-ingress_queue-prove`` and ``make formal-ingress_queue-bmc``, kept outside ``make formal``) did not finish: pdr ran 15 minutes on the four-port build without an answer, and a bounded check reached 26 cycles in 10 minutes. A preemptable frame dropped in reassembly makes its request when the drop is seen, which can come within 10 cycles of the port's previous request, and the argument does not cover it. The ingress checker asserts that no queue overflows, and no test has tripped it.
    * - Cell write bound
-     - The write bounds of 15 and 11 cycles from push to write are proved for one receive line's write logic under its arrival rules: one beat a cycle on the line, two idle cycles after an mPacket, and a preemptable frame cut only after eight beats of its fragment. That the port MACs and the host port keep these rules is asserted at the buffer's input in every simulation, not proved. A partner that sends non-final fragments shorter than 64 bytes breaks the last rule, and its cells can then wait up to 18 cycles (15 in the four-port build) or have their frame refused. The proof's wrapper restates the cell writer's push rules (a cell every four beats and at ``eop``, the first two at the eighth beat, banks in stripe order) instead of instantiating ``nt_buf_write``.
+     - The write bounds of 16 and 12 cycles from push to write are proved for one receive line's write logic under its arrival rules: one beat a cycle on the line, an idle cycle after an mPacket, the eops of frames of 64 bytes or more 10 cycles apart, and a preemptable frame cut only after eight beats of its fragment. That the port MACs and the host port keep these rules is asserted at the buffer's input in every simulation, not proved. A partner that sends non-final fragments shorter than 64 bytes breaks the last rule, and its cells can then wait up to 18 cycles (15 in the four-port build) or have their frame refused. The proof's wrapper restates the cell writer's push rules (a cell every four beats and at ``eop``, the first two at the eighth beat, banks in stripe order) instead of instantiating ``nt_buf_write``.
    * - Transmit gap after a short last cell
      - A reader takes its next frame only once the frame on the wire has been read whole, and the last read of that frame is ranked by its own deadline. When the last cell is short, that deadline leaves too little time for the next frame's descriptor and first read, so the next sop can come a cycle late. ``make test-egress`` at seed 1 fails on this in the line-rate scenario: a queued frame offers its sop 4 cycles after the eop against the limit of 3 for a stripped frame (2 plus 1). The read path behaves there as before the busy-bank change, because no frame in that scenario is fresh and the distance register is asserted equal to the sum it replaced, so the case predates the change and was reached by the different random sequence. The test is listed in ``dv/known_failures.txt``. Under Verilator the same seed takes another random sequence and the test passes, so a run with ``SIM=verilator`` reports the listed entry as passing. A fix would rank the last read of a frame as if its last cell were full, and the wait bound would then need arguing again.
    * - Bank read wait in the four-port build

@@ -469,8 +469,8 @@ Three checks are made on every frame the transparent clock tests see on the line
      - 8 to 12 s, 2 to 3 s
    * - ``buf_line-ports8``, ``buf_line-ports4``, ``buf_line-host8``, ``buf_line-host4``
      - ``nt_buf_line`` of a network line (two channels) and of the host line, with queues of 2 and 3 cells, and the cell writer's push rules in the wrapper
-     - every cell written within 15 (eight ports) or 11 (four ports) cycles of its push, no cell refused for lack of queue room, a write in exactly the slots of a bank whose queue holds a cell, and the queue count kept
-     - reset in the first cycle; the arrival rules of the buffer unit (one beat a cycle on the line, two idle cycles after an mPacket, a preemptable frame cut only after eight beats of its fragment); free first banks, refusals for other causes and empty eop beats of aborted frames
+     - for bank 0: every cell written within 16 (eight ports) or 12 (four ports) cycles of its push, no cell refused for lack of room in its queue, a write in exactly the slots of the bank whenever its queue holds a cell, and the queue count kept
+     - reset in the first cycle; the arrival rules of the buffer unit (one beat a cycle on the line, an idle cycle after an mPacket, eops of frames of 64 bytes or more 10 cycles apart, a preemptable frame cut only after eight beats of its fragment); free first banks, free room in the other banks, refusals for other causes and empty eop beats of aborted frames
      - ``abc pdr``
      - 226 s, 67 s, 37 s and 9 s in one run
    * - ``ingress_arb-ports8``, ``ingress_arb-ports4``
@@ -482,7 +482,7 @@ Three checks are made on every frame the transparent clock tests see on the line
 
 The arbiter's 8-bit cycle counter is cut to a free value in every cycle of the ``ingress_arb`` jobs. That covers every count it can reach, and the pick depends on nothing else held in the arbiter, so the proof covers one cycle of its logic for all inputs. Without the cut, ``abc pdr`` took 191 s on the four-port build and had not finished the eight-port build after 9 minutes. A planted fault (aging at an age above ``ARB_AGE_LIMIT`` in place of at it) fails ``ingress_arb-ports4``, and a round robin that passes over the requester after each winner fails ``buf_arb-ports8``. Both faults were applied to copies.
 
-The ``buf_arb`` jobs cover the round robins of the free lists. The ``buf_line`` jobs prove the buffer's cell write bound and queue depth whole, for one line, whose phase is the only difference from the other lines. A write bound one cycle shorter fails on both builds, as does a queue one cell shallower. The ``ingress_arb`` proofs are the lemma under the 18-cycle pick bound from which the two-entry request queue follows by the counting argument in the ingress unit document, and that bound is not proved as a whole. ``dv/formal/ingress_queue.sby`` holds the request queues and the arbiter together with the request spacing as an assumption, but it is not part of ``make formal``: pdr ran 15 minutes on the four-port build without an answer, and a bounded check reached 26 cycles in 10 minutes. ``nt_buf_check`` asserts the arrival rules of the ``buf_line`` jobs and ``nt_buf_line_check`` their properties in every simulation. Of the pick properties only the one-hot pick, the valid pick and the pick in every cycle with a request are asserted in simulation (``nt_classify_arb_check``).
+The ``buf_arb`` jobs cover the round robins of the free lists. The ``buf_line`` jobs prove the buffer's cell write bound and queue depth whole, for one bank of one line, which covers the others as the buffer unit document explains. A write bound one cycle shorter fails on both builds, as does a queue one cell shallower. The ``ingress_arb`` proofs are the lemma under the 18-cycle pick bound from which the two-entry request queue follows by the counting argument in the ingress unit document, and that bound is not proved as a whole. ``dv/formal/ingress_queue.sby`` holds the request queues and the arbiter together with the request spacing as an assumption, but it is not part of ``make formal``: pdr ran 15 minutes on the four-port build without an answer, and a bounded check reached 26 cycles in 10 minutes. ``nt_buf_check`` asserts the arrival rules of the ``buf_line`` jobs and ``nt_buf_line_check`` their properties in every simulation. Of the pick properties only the one-hot pick, the valid pick and the pick in every cycle with a request are asserted in simulation (``nt_classify_arb_check``).
    * - Test
      - What it checks
      - Cases

@@ -65,13 +65,13 @@ Each line (``nt_buf_line``) keeps one queue a bank. A pushed cell enters the que
    * - eight ports
      - 9 cycles
      - 2 cells
+     - 16 cycles
      - 15 cycles
-     - 14 cycles
    * - four ports
      - 5 cycles
      - 3 cells
+     - 12 cycles
      - 11 cycles
-     - 10 cycles
 
 The four-port build needs the third entry because a frame's cells alternate between two banks, so a 72-byte frame pushes two cells to one bank in consecutive cycles. The depth alone bounds the wait to one rotation a queue entry, 18 cycles in the eight-port build and 15 in the four-port build, whatever the traffic, because a cell that finds its queue full is refused. The bounds in the table are tighter and rest on the arrival rules that the port MACs and the host port keep:
 
@@ -83,7 +83,7 @@ The four-port build needs the third entry because a frame's cells alternate betw
 
 The proof leaves the first bank of each frame free, and lets a channel refuse a frame for another cause (no spare, a full pending list) in any cycle.
 
-``make formal`` proves the bounds on ``nt_buf_line`` for one line, whose pushes are made from free beats by the cell writer's rules. Its jobs are ``buf_line-ports8`` and ``buf_line-ports4`` for a network line and ``buf_line-host8`` and ``buf_line-host4`` for the host line. Each proves that every cell is written within the bound of its push, that no cell is ever refused for lack of queue room, and that the line writes a bank exactly in its slots when it holds a cell for it. The lines differ only in their slot phase at reset, and an idle line passes through every phase with empty queues, so the proof of line 0 covers every line. The last cell of a frame is pushed in its ``eop`` cycle, so every cell is written 14 cycles after the handle at the latest, before the earliest verdict 18 cycles after ``eop``.
+``make formal`` proves the bounds on ``nt_buf_line`` for one line, whose pushes are made from free beats by the cell writer's rules. Its jobs are ``buf_line-ports8`` and ``buf_line-ports4`` for a network line and ``buf_line-host8`` and ``buf_line-host4`` for the host line. Each proves for bank 0 that every cell is written within the bound of its push, that no cell is refused for lack of room in its queue, and that the line writes the bank exactly in its slots when it holds a cell for it. The room of the other banks is left free in the proof, which covers every refusal their queues can make. The lines and the banks differ only in their slot phase, and in the place of a bank in the stripe, which a relabeling of the banks maps onto bank 0. An idle line passes through every phase with empty queues, so the proof of bank 0 of line 0 covers every bank of every line. The last cell of a frame is pushed in its ``eop`` cycle, so every cell is written 15 cycles after the handle at the latest, before the earliest verdict 18 cycles after ``eop``.
 
 In simulation ``nt_buf_check`` asserts the arrival rules on every line (``one_beat_a_line``, ``gap_before_new_packet``, ``request_eops_apart``, ``fragment_before_express``), ``nt_buf_line_check`` asserts the proved bound (``cell_written_in_time``), one push a cycle into room in every queue and the queue counts, ``nt_buf_write_check`` asserts that no cell is refused for lack of room (``cell_fifo_never_full``), and ``nt_buf_bank_check`` that at most one line writes a bank in a cycle.
 
@@ -202,32 +202,32 @@ The results below are from ``make test-buffer`` (eight ports) and ``make test-bu
      - Wait, four ports
      - Imbalance, four ports
    * - random
-     - 15
-     - 24
-     - 11
-     - 15
+     - 16
+     - 25
+     - 12
+     - 33
    * - align
-     - 14
-     - 6
      - 9
-     - 4
+     - 5
+     - 9
+     - 5
    * - line
      - 9
-     - 4
+     - 5
      - 9
-     - 4
+     - 6
    * - imbalance
      - 9
-     - 29
+     - 26
      - 6
      - 3
    * - flood
      - 9
-     - 43
+     - 47
      - 9
-     - 29
+     - 18
 
-The longest waits come from cells of both channels of a line meeting at one bank, in the random scenario, and stay within the proved bounds of 15 and 11 cycles.
+The longest waits come from cells of both channels of a line meeting at one bank, in the random scenario, and stay within the proved bounds of 16 and 12 cycles.
 
 Limitations
 ===========

@@ -7,7 +7,8 @@ module nt_buf_line_formal
     parameter int WRITE_WAIT = 16,
     parameter int LINE_GAP = 1,
     parameter int REQUEST_SPACING = 10,
-    parameter int LINE = 0
+    parameter int LINE = 0,
+    parameter int BANK = 0
 ) (
     input logic                                 clk,
     input logic                                 rst_n,
@@ -18,6 +19,7 @@ module nt_buf_line_formal
     input logic [NUM_INPUTS-1:0]                packet_end,
     input logic [NUM_INPUTS-1:0]                reaches_qualify,
     input logic [NUM_INPUTS-1:0]                refuse,
+    input logic [NUM_INPUTS-1:0][NUM_PORTS/2-1:0] other_room,
     input logic [NUM_INPUTS-1:0][BANK_W-1:0] first_bank
 );
 
@@ -25,7 +27,7 @@ module nt_buf_line_formal
   localparam int NUM_LINES = NUM_PORTS + 1;
   localparam int SLOT_STRIDE = 2;
   localparam int QUALIFY_BEAT = 7;
-  localparam int AGE_W = 6;
+  localparam int AGE_W = 5;
   localparam int GAP_W = 4;
   localparam int FRAGMENT_BEATS = 8;
   localparam int COUNT_W = $clog2(QUEUE_DEPTH + 2);
@@ -130,7 +132,8 @@ module nt_buf_line_formal
     end
   end
 
-  // cell pushes of each channel, as the cell writer makes them
+  // cell pushes of each channel, as the cell writer makes them; the room of the banks other than
+  // BANK is left free, which covers every refusal their queues can make
   logic        [NUM_INPUTS-1:0][           1:0] push_valid;
   logic        [NUM_INPUTS-1:0][1:0][BANK_W-1:0] push_bank;
   cell_write_t [NUM_INPUTS-1:0][           1:0] push_entry;
@@ -138,6 +141,7 @@ module nt_buf_line_formal
   logic        [NUM_INPUTS-1:0][           1:0] want;
   logic        [NUM_INPUTS-1:0]                 nobuf;
   logic        [NUM_INPUTS-1:0]                 room_ok;
+  logic        [NUM_INPUTS-1:0]                 wants_bank;
 
   for (genvar i = 0; i < NUM_INPUTS; i++) begin : g_channel
     logic [1:0] slot_q;
@@ -174,7 +178,16 @@ module nt_buf_line_formal
 
     assign bank_a = qualify_now ? first_bank[i] : bank_next_q;
     assign bank_b = next_bank(bank_a);
-    assign room_ok[i] = room[i][bank_a] && (want[i] != 2'd2 || room[i][bank_b]);
+    logic [NUM_BANKS-1:0] room_seen;
+
+    always_comb begin
+      room_seen = other_room[i];
+      room_seen[BANK] = room[i][BANK];
+    end
+
+    assign room_ok[i] = room_seen[bank_a] && (want[i] != 2'd2 || room_seen[bank_b]);
+    assign wants_bank[i] = want[i] != '0 &&
+        (bank_a == BANK_W'(BANK) || (want[i] == 2'd2 && bank_b == BANK_W'(BANK)));
     assign request_eop[i] = beat_valid[i] && !beat_abort[i] && beat_eop[i] &&
         (qualified || qualify_now);
     assign take = (want[i] != '0 && !nobuf[i] && !refuse[i] && room_ok[i]) ? want[i] : 2'd0;
@@ -242,8 +255,8 @@ module nt_buf_line_formal
     end
   end
 
-  // shadow queues holding the age of every cell from its push
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+  // shadow queue of BANK holding the age of every cell from its push
+  for (genvar b = BANK; b <= BANK; b++) begin : g_bank
     logic [COUNT_W-1:0] count_q;
     logic [QUEUE_DEPTH-1:0][AGE_W-1:0] age_q;
     logic [QUEUE_DEPTH-1:0][AGE_W-1:0] shifted;
@@ -307,12 +320,12 @@ module nt_buf_line_formal
     end
   end
 
-  // no cell refused for lack of queue room
+  // no cell refused for lack of room in the queue of BANK
   always_comb begin
     if (rst_n) begin
       for (int i = 0; i < NUM_INPUTS; i++) begin
-        if (want[i] != '0 && !nobuf[i] && !refuse[i]) begin
-          assert (room_ok[i]);
+        if (wants_bank[i] && !nobuf[i] && !refuse[i]) begin
+          assert (room[i][BANK]);
         end
       end
     end

@@ -53,7 +53,7 @@ doc/known_issues.rst lists every known weakness.
 | Credit-based shaper rate under overload | equal to the idle slope | 0.0000% off over 400,000 cycles in the unit test; 0.000% and -0.001% over about 8,000 cycles at the top level | `make test-sched`, `make test-top_sched_cbs` |
 | Replicated stream across two paths with injected loss | no duplicate, no loss | every sequence number delivered once and in order, with the model's counters | `make test-top_frer` |
 | Wait of a returned cell behind frees | a stated bound (12 cycles) | 11 cycles with frees at full rate | `make test-buffer` |
-| Wait of a cell for its bank write slot, push to write | a stated bound (15 cycles, 11 in the four-port build) | proved for every line under the receive arrival rules; longest measured 15 and 11 cycles | `make formal`, `make test-buffer`, `make test-buffer4` |
+| Wait of a cell for its bank write slot, push to write | a stated bound (16 cycles, 12 in the four-port build) | proved for every line under the receive arrival rules; longest measured 16 and 12 cycles | `make formal`, `make test-buffer`, `make test-buffer4` |
 | Clock at the slow corner, default build, layout estimate of synthesis | 2,560 ps (390.625 MHz) | 2,625 ps, missed by 65 ps on the path from the management write address into a gate list (listed in doc/known_issues.rst) | `make synth` |
 
 ## Documents
