@@ -442,7 +442,7 @@ Counters 6 and 7 of the filter family and 1 to 7 of the generator family are com
 Formal proofs
 =============
 
-``make formal`` runs one SymbiYosys job a property group, on the module that holds the property, with the environment stated as assumptions in a wrapper under ``dv/formal``. Every property is an immediate assertion over the design's signals and the wrapper's registers, and every job proves it for all reachable states. A job passes only on a proof, and a counterexample, an error, an undecided result or its time limit (``FORMAL_TIME_LIMIT``, 900 s) fails it. The times below are the wall-clock range of two runs on a shared machine. The whole target took 7 minutes with one job at a time.
+``make formal`` runs one SymbiYosys job a property group, on the module that holds the property, with the environment stated as assumptions in a wrapper under ``dv/formal``. Every property is an immediate assertion over the design's signals and the wrapper's registers, and every job proves it for all reachable states. A job passes only on a proof, and a counterexample, an error, an undecided result or its time limit (``FORMAL_TIME_LIMIT``, 900 s) fails it. The times below are the wall-clock range of two runs on a shared machine. The whole target took 7 minutes with one job at a time before the ``buf_line`` jobs were added, which take about 2.5 minutes more.
 One-step transparent clock
 ==========================
 
@@ -472,7 +472,7 @@ Three checks are made on every frame the transparent clock tests see on the line
      - for bank 0: every cell written within 16 (eight ports) or 12 (four ports) cycles of its push, no cell refused for lack of room in its queue, a write in exactly the slots of the bank whenever its queue holds a cell, and the queue count kept
      - reset in the first cycle; the arrival rules of the buffer unit (one beat a cycle on the line, an idle cycle after an mPacket, eops of frames of 64 bytes or more 10 cycles apart, a preemptable frame cut only after eight beats of its fragment); free first banks, free room in the other banks, refusals for other causes and empty eop beats of aborted frames
      - ``abc pdr``
-     - 226 s, 67 s, 37 s and 9 s in one run
+     - 100 s, 40 s, 9 s and 5 s in one run
    * - ``ingress_arb-ports8``, ``ingress_arb-ports4``
      - ``nt_ingress_arb`` with 17 and 9 channels
      - the pick is one-hot, valid and present whenever a request is, carries the picked channel's request, and beats every other valid request by the rules of the interface reference (aged at an age of ``ARB_AGE_LIMIT``, then express, then age, then the lower channel), with age taken from the arbiter's cycle counter
