@@ -160,7 +160,7 @@ A read of cell ``req_cell[b]`` reads the bank's data RAM and link RAM in the req
 Verification
 ============
 
-The checkers in ``nt_buf_check``, ``nt_buf_write_check``, ``nt_buf_free_check`` and ``nt_buf_admit_check`` are bound by ``nt_buf_bind``. They check that every cell leaves its free list once and comes back once (a shadow bit a cell), that no count falls below zero or passes its limit, that no FIFO overflows, the handle one cycle after ``eop``, the read answer two cycles after its request, the write bound, that a channel never offers two cells to one bank, that a ``nobuf`` frame gets a drop verdict, and that each reader credits its own port.
+The checkers in ``nt_buf_check``, ``nt_buf_write_check``, ``nt_buf_line_check``, ``nt_buf_bank_check``, ``nt_buf_free_check`` and ``nt_buf_admit_check`` are bound by ``nt_buf_bind``. They check that every cell leaves its free list once and comes back once (a shadow bit a cell), that no count falls below zero or passes its limit, that no FIFO or queue overflows, the handle one cycle after ``eop``, the read answer two cycles after its request, the arrival rules and the write bound, that a bank queue takes one cell a cycle, that a ``nobuf`` frame gets a drop verdict, and that each reader credits its own port.
 
 The testbench ``tb_nt_buffer`` drives ``nt_buffer``'s interfaces directly. A behavioural pipeline picks each frame 16 to 40 cycles after ``eop``, one a cycle, oldest first and in channel order, asks for admission, and gives the verdict with the answer three cycles after the pick. It predicts every admission answer from its own counts. A behavioural egress block reads every enqueued copy back through the bank read port, following the links, checks every byte, frees each cell on its last read and sends credits. It keeps the owner of every cell it has learned and fails when two live frames hold one cell. After each scenario the testbench checks that every cell is back in a free list or a spare, that every pending list is empty and that every count is zero. Each run plays five scenarios, each from reset:
 
