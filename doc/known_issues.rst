@@ -51,7 +51,7 @@ Weaknesses
    * - Channel request queue
      - The queue depth (three requests, two in the four-port build) rests on two proved lemmas and two hand arguments. ``make formal`` proves the pick properties of the arbiter (``ingress_arb`` jobs) and that a queue of that depth never overflows under the pick bound and the spans of a preemptable channel (``ingress_depth`` jobs). The arrival rule of the ports, reassembly drops included, is argued from the receive MAC and the reassembly rules, and the pick bound of 26 and 16 cycles is counted from it and the pick properties, both in the ingress unit document. No tool checks those two. ``nt_ingress_arrival_check`` asserts the arrival rule for three and four requests of a port, and the spans of each channel, in the top-level tests, and ``nt_ingress_check`` asserts that no queue overflows in every test.
    * - Cell write bound
-     - The bound of 16 cycles from a cell's push to its write, on which the cell FIFO depth rests, is asserted and measured (14 cycles with every channel ending in one cycle, ``make test-buffer``), not proved. ``make formal`` proves only that a bank grants an offered cell within 16 cycles; a cell further back waits for the cells ahead of it, and the bank load is not part of any proof.
+     - The write bounds of 16 and 12 cycles from push to write are proved for one receive line's write logic under its arrival rules: one beat a cycle on the line, an idle cycle after an mPacket, the eops of frames of 64 bytes or more 10 cycles apart, and a preemptable frame cut only after eight beats of its fragment. That the port MACs and the host port keep these rules is asserted at the buffer's input in every simulation, not proved. A partner that sends non-final fragments shorter than 64 bytes breaks the last rule, and its cells can then wait up to 18 cycles (15 in the four-port build) or have their frame refused. The proof's wrapper restates the cell writer's push rules (a cell every four beats and at ``eop``, the first two at the eighth beat, banks in stripe order) instead of instantiating ``nt_buf_write``.
    * - Transmit gap after a short last cell
      - A reader takes its next frame only once the frame on the wire has been read whole, and the last read of that frame is ranked by its own deadline. When the last cell is short, that deadline leaves too little time for the next frame's descriptor and first read, so the next sop can come a cycle late. ``make test-egress`` at seed 1 fails on this in the line-rate scenario: a queued frame offers its sop 4 cycles after the eop against the limit of 3 for a stripped frame (2 plus 1). The read path behaves there as before the busy-bank change, because no frame in that scenario is fresh and the distance register is asserted equal to the sum it replaced, so the case predates the change and was reached by the different random sequence. The test is listed in ``dv/known_failures.txt``. Under Verilator the same seed takes another random sequence and the test passes, so a run with ``SIM=verilator`` reports the listed entry as passing. A fix would rank the last read of a frame as if its last cell were full, and the wait bound would then need arguing again.
    * - Bank read wait in the four-port build

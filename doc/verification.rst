@@ -473,7 +473,7 @@ Counters 6 and 7 of the filter family and 1 to 7 of the generator family are com
 Formal proofs
 =============
 
-``make formal`` runs one SymbiYosys job a property group, on the module that holds the property, with the environment stated as assumptions in a wrapper under ``dv/formal``. Every property is an immediate assertion over the design's signals and the wrapper's registers, and every job proves it for all reachable states. A job passes only on a proof, and a counterexample, an error, an undecided result or its time limit (``FORMAL_TIME_LIMIT``, 900 s) fails it. The times below are the wall-clock range of two runs on a shared machine. The whole target took 7 minutes with one job at a time.
+``make formal`` runs one SymbiYosys job a property group, on the module that holds the property, with the environment stated as assumptions in a wrapper under ``dv/formal``. Every property is an immediate assertion over the design's signals and the wrapper's registers, and every job proves it for all reachable states. A job passes only on a proof, and a counterexample, an error, an undecided result or its time limit (``FORMAL_TIME_LIMIT``, 900 s) fails it. The times below are the wall-clock range of two runs on a shared machine. The whole target took 7 minutes with one job at a time before the ``buf_line`` jobs were added, which take about 2.5 minutes more.
 One-step transparent clock
 ==========================
 
@@ -498,6 +498,12 @@ Three checks are made on every frame the transparent clock tests see on the line
      - reset in the first cycle; a request stays raised until its grant
      - ``abc pdr``
      - 8 to 12 s, 2 to 3 s
+   * - ``buf_line-ports8``, ``buf_line-ports4``, ``buf_line-host8``, ``buf_line-host4``
+     - ``nt_buf_line`` of a network line (two channels) and of the host line, with queues of 2 and 3 cells, and the cell writer's push rules in the wrapper
+     - for bank 0: every cell written within 16 (eight ports) or 12 (four ports) cycles of its push, no cell refused for lack of room in its queue, a write in exactly the slots of the bank whenever its queue holds a cell, and the queue count kept
+     - reset in the first cycle; the arrival rules of the buffer unit (one beat a cycle on the line, an idle cycle after an mPacket, eops of frames of 64 bytes or more 10 cycles apart, a preemptable frame cut only after eight beats of its fragment); free first banks, free room in the other banks, refusals for other causes and empty eop beats of aborted frames
+     - ``abc pdr``
+     - 100 s, 40 s, 9 s and 5 s in one run
    * - ``ingress_arb-ports8``, ``ingress_arb-ports4``
      - ``nt_ingress_arb`` with 17 and 9 channels
      - the pick is one-hot, valid and present whenever a request is, carries the picked channel's request, and beats every other valid request by the rules of the interface reference (aged at an age of ``ARB_AGE_LIMIT``, then express, then age, then the lower channel), with age taken from the arbiter's cycle counter
@@ -513,7 +519,7 @@ Three checks are made on every frame the transparent clock tests see on the line
 
 The arbiter's 8-bit cycle counter is cut to a free value in every cycle of the ``ingress_arb`` jobs. That covers every count it can reach, and the pick depends on nothing else held in the arbiter, so the proof covers one cycle of its logic for all inputs. Without the cut, ``abc pdr`` took 191 s on the four-port build and had not finished the eight-port build after 9 minutes. A planted fault (aging at an age above ``ARB_AGE_LIMIT`` in place of at it) fails ``ingress_arb-ports4``, and a round robin that passes over the requester after each winner fails ``buf_arb-ports8``. Both faults were applied to copies.
 
-These proofs are lemmas under two bounds of the buffer and ingress units. The wait of a cell offered to a bank is not proved as a whole. The request queue depth follows from the pick properties, the arrival rule of the ports and the count of the ingress unit document (section Request queue), which give a pick bound of 26 cycles (eight ports) and 16 cycles (four ports), and from the ``ingress_depth`` jobs, which take that bound and the spans of a preemptable channel as assumptions. The arrival rule and the count are argued by hand, not by a tool. A pick bound one cycle longer fails both ``ingress_depth`` jobs, applied to a copy of the job file. A proof of the queues and the arbiter together was tried before the arrival rule was known and did not finish (pdr ran 15 minutes on the four-port build without an answer), and it has been removed. ``nt_buf_bank_check`` asserts the bank write properties in every simulation. Of the pick properties only the one-hot pick, the valid pick and the pick in every cycle with a request are asserted in simulation (``nt_classify_arb_check``), and ``nt_ingress_arrival_check`` asserts the arrival rule for three and four requests of a port, and the spans of each channel, in the top-level tests.
+The ``buf_arb`` jobs cover the round robins of the free lists. The ``buf_line`` jobs prove the buffer's cell write bound and queue depth whole, for one bank of one line, which covers the others as the buffer unit document explains. A write bound one cycle shorter fails on both builds, as does a queue one cell shallower. The request queue depth follows from the pick properties of the ``ingress_arb`` jobs, the arrival rule of the ports and the count of the ingress unit document (section Request queue), which give a pick bound of 26 cycles (eight ports) and 16 cycles (four ports), and from the ``ingress_depth`` jobs, which take that bound and the spans of a preemptable channel as assumptions. The arrival rule and the count are argued by hand, not by a tool. A pick bound one cycle longer fails both ``ingress_depth`` jobs, applied to a copy of the job file. A proof of the queues and the arbiter together was tried before the arrival rule was known and did not finish (pdr ran 15 minutes on the four-port build without an answer), and it has been removed. ``nt_buf_check`` asserts the arrival rules of the ``buf_line`` jobs and ``nt_buf_line_check`` their properties in every simulation. Of the pick properties only the one-hot pick, the valid pick and the pick in every cycle with a request are asserted in simulation (``nt_classify_arb_check``), and ``nt_ingress_arrival_check`` asserts the arrival rule for three and four requests of a port, and the spans of each channel, in the top-level tests.
    * - Test
      - What it checks
      - Cases
