@@ -23,6 +23,9 @@ module tb_nt_buffer
   localparam int STRIPE_LONG_START = 32000;
   localparam int STRIPE_LONG_CELLS = 60;
   localparam int STRIPE_RUN = 62000;
+  localparam int LINE_GAP = 1;
+  localparam int MIN_FRAGMENT_BEATS = 8;
+  localparam int REQUEST_SPACING = 10;
   localparam int TIGHT_HEADROOM = 64001;
 
   typedef enum int {
@@ -89,7 +92,7 @@ module tb_nt_buffer
   int bank_return_wait[NUM_BANKS];
   int spare_now[NUM_CHANNELS][NUM_BANKS];
   int pending_now[NUM_CHANNELS];
-  int wait_now[NUM_CHANNELS];
+  int wait_now[NUM_PORTS+1];
   int pool_now;
   int bank_now[NUM_BANKS];
   int port_now[MAX_DEST];
@@ -105,7 +108,10 @@ module tb_nt_buffer
       assign spare_now[c][b] = int'(u_dut.g_write[c].u_write.spare_count_q[b]);
     end
     assign pending_now[c] = int'(u_dut.g_write[c].u_write.pend_used);
-    assign wait_now[c] = int'(u_dut.g_write[c].u_write.write_check.longest_wait);
+  end
+
+  for (genvar l = 0; l <= NUM_PORTS; l++) begin : g_line_peek
+    assign wait_now[l] = int'(u_dut.g_line[l].u_line.line_check.longest_wait);
   end
 
   always_comb begin
@@ -190,6 +196,14 @@ module tb_nt_buffer
   bit rx_busy[NUM_CHANNELS];
   int rx_start_at[NUM_CHANNELS];
   int rx_last_id[NUM_CHANNELS];
+
+  // a port's line: the channel of its last beat, whether that beat ended a frame, the idle
+  // cycles since, and the beats of the preemptable fragment in progress
+  int line_last[NUM_PORTS];
+  bit line_last_eop[NUM_PORTS];
+  int line_idle[NUM_PORTS];
+  int line_fragment[NUM_PORTS];
+  int line_request[NUM_PORTS+1];
 
   // classification: frames awaiting their verdict, per channel in order
   int verdict_queue[NUM_CHANNELS][$];
@@ -325,7 +339,7 @@ module tb_nt_buffer
 
   function automatic bit channel_active(int c);
     case (scenario)
-      SCEN_ALIGN: return c % 2 == 0 || cycle < 60;
+      SCEN_ALIGN: return (c % 2 == 0) == (cycle >= 60) || c == HOST_CHANNEL;
       SCEN_LINE: return c % 2 == 0;
       SCEN_IMBALANCE: return c % 2 == 0 && (c < 2 * (NUM_PORTS - 2) || c == 2 * (NUM_PORTS - 1));
       SCEN_FLOOD: return c % 2 == 0;
@@ -358,12 +372,54 @@ module tb_nt_buffer
     frames_sent++;
   endfunction
 
-  // drive one beat of every busy channel
-  task automatic drive_rx();
-    bit line_used[NUM_PORTS];
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      line_used[p] = 1'b0;
+  function automatic int line_of(int c);
+    return (c == HOST_CHANNEL) ? NUM_PORTS : c / 2;
+  endfunction
+
+  // the eop of a frame that makes a request waits until REQUEST_SPACING cycles after the line's
+  // last one, as the receive gap of five bytes gives on the wire
+  function automatic bit ready_to_beat(int c);
+    int id;
+    int remaining;
+    if (!rx_busy[c]) begin
+      return 1'b0;
     end
+    id = rx_id[c];
+    remaining = frames[id].length - rx_offset[c];
+    return !(remaining <= 8 && frames[id].err != RX_RUNT && frames[id].length >= QUALIFY_BYTES &&
+             cycle - line_request[line_of(c)] < REQUEST_SPACING);
+  endfunction
+
+  // pick the channel that may use a port's line this cycle: a beat that starts a new mPacket
+  // needs LINE_GAP idle cycles, express goes first, and a preemptable frame yields to a waiting
+  // express frame only between fragments of at least MIN_FRAGMENT_BEATS beats
+  function automatic int line_driver(int p);
+    int express;
+    int preempt;
+    bit gap_done;
+    bit preempt_open;
+    bit may_cut;
+    express = 2 * p;
+    preempt = 2 * p + 1;
+    gap_done = line_idle[p] >= LINE_GAP;
+    preempt_open = line_last[p] == preempt && !line_last_eop[p];
+    may_cut = line_fragment[p] >= MIN_FRAGMENT_BEATS && rx_busy[preempt] &&
+        frames[rx_id[preempt]].length - rx_offset[preempt] >= 8 * MIN_FRAGMENT_BEATS;
+    if (preempt_open && !(rx_busy[express] && may_cut)) begin
+      return ready_to_beat(preempt) ? preempt : -1;
+    end
+    if (rx_busy[express] && (gap_done || (line_last[p] == express && !line_last_eop[p]))) begin
+      return ready_to_beat(express) ? express : -1;
+    end
+    if (!rx_busy[express] && (gap_done || preempt_open)) begin
+      return ready_to_beat(preempt) ? preempt : -1;
+    end
+    return -1;
+  endfunction
+
+  // drive one beat of every busy channel that holds its line
+  task automatic drive_rx();
+    int driver[NUM_PORTS];
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       rx.valid[c] <= 1'b0;
       rx.sop[c]   <= 1'b0;
@@ -375,13 +431,13 @@ module tb_nt_buffer
           start_frame(c);
         end
       end
-      // a port's two channels share its line, express first
-      if (rx_busy[c] && c % 2 == 1 && c != HOST_CHANNEL && line_used[c/2] &&
-          !(scenario == SCEN_ALIGN && cycle < 60)) begin
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      driver[p] = line_driver(p);
+    end
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (c != HOST_CHANNEL && driver[c/2] != c || c == HOST_CHANNEL && !ready_to_beat(c)) begin
         continue;
-      end
-      if (rx_busy[c] && c % 2 == 0 && c != HOST_CHANNEL) begin
-        line_used[c/2] = 1'b1;
       end
       if (rx_busy[c]) begin
         int id;
@@ -400,6 +456,16 @@ module tb_nt_buffer
         rx.sop[c] <= rx_offset[c] == 0;
         rx.eop[c] <= remaining <= 8;
         rx.status[c] <= '{err: frames[id].err, length: LEN_W'(frames[id].length)};
+        if (c != HOST_CHANNEL) begin
+          line_fragment[c/2] = (c % 2 == 1 && line_last[c/2] == c && rx_offset[c] != 0) ?
+              line_fragment[c/2] + 1 : 1;
+          line_last[c/2] = c;
+          line_last_eop[c/2] = remaining <= 8;
+          line_idle[c/2] = 0;
+        end
+        if (remaining <= 8 && frames[id].err != RX_RUNT && frames[id].length >= QUALIFY_BYTES) begin
+          line_request[line_of(c)] = cycle;
+        end
         if (remaining <= 8) begin
           frames[id].eop_cycle = cycle;
           rx_last_id[c] = id;
@@ -407,6 +473,11 @@ module tb_nt_buffer
         end else begin
           rx_offset[c] += 8;
         end
+      end
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (driver[p] < 0 && line_idle[p] < LINE_GAP) begin
+        line_idle[p]++;
       end
     end
   endtask
@@ -874,9 +945,9 @@ module tb_nt_buffer
     if (high - low > max_imbalance) begin
       max_imbalance = high - low;
     end
-    for (int c = 0; c < NUM_CHANNELS; c++) begin
-      if (wait_now[c] > max_write_wait) begin
-        max_write_wait = wait_now[c];
+    for (int l = 0; l <= NUM_PORTS; l++) begin
+      if (wait_now[l] > max_write_wait) begin
+        max_write_wait = wait_now[l];
       end
     end
   endtask
@@ -972,6 +1043,15 @@ module tb_nt_buffer
       verdict_due[c].delete();
       last_due[c] = 0;
       credit_queue[c].delete();
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      line_last[p] = -1;
+      line_last_eop[p] = 1'b1;
+      line_idle[p] = LINE_GAP;
+      line_fragment[p] = 0;
+    end
+    for (int l = 0; l <= NUM_PORTS; l++) begin
+      line_request[l] = -REQUEST_SPACING;
     end
     for (int s = 0; s <= CLASSIFY_LATENCY; s++) begin
       pick_valid[s] = 1'b0;
@@ -1228,7 +1308,7 @@ module tb_nt_buffer
     $display("  %0d frames with refused copies (%0d by a bank limit), %0d copies read,",
              copies_refused, bank_refused, copies_read);
     $display("  largest bank imbalance %0d cells", max_imbalance);
-    $display("  longest cell FIFO wait %0d cycles, %0d verdicts later than %0d cycles after eop",
+    $display("  longest wait for a bank slot %0d cycles, %0d verdicts later than %0d cycles after eop",
              max_write_wait, late_verdicts, VERDICT_LIMIT);
     $display("  longest return wait behind frees %0d cycles", longest_return_wait());
     if (errors != 0) begin
