@@ -28,7 +28,7 @@ Management port
 Writes
 ------
 
-The write address and write data channels each have a holding slot of one entry. ``awready`` and ``wready`` are high while their slot is empty, so the address and the data of a write may arrive in either order and in any cycles. A write is performed in the cycle in which its address and data are both present, taken from the slots or straight from the bus, and the write response channel is free (``bvalid`` low, or ``bready`` high). The register takes its new value at the end of that cycle, and ``bvalid`` rises in the next cycle and stays high until ``bready``. With ``bready`` held high the port takes one write every cycle.
+The write address and write data channels each have a holding slot of one entry. ``awready`` and ``wready`` are high while their slot is empty, so the address and the data of a write may arrive in either order and in any cycles. A write is performed in the cycle after both slots are full, once the write response channel is empty (``bvalid`` low). It is always taken from the slots and never straight from the bus, so no input of the port reaches the address decode or a unit in the cycle it arrives. The register takes its new value at the end of that cycle and both slots are emptied. ``bvalid`` rises in the next cycle, or in the cycle after a unit region answers, and stays high until ``bready``. With ``bready`` held high the port takes one write every two cycles.
 
 A write to ``TIME_CMD`` pulses ``set`` or ``adjust`` toward the time base in the cycle after the write is performed, so the time changes in the second cycle after it, as the interface reference requires. A write with bit 0 and bit 1 both set pulses both in the same cycle.
 

@@ -22,14 +22,11 @@ module nt_regs_axil
     input  logic      rd_error
 );
 
-  logic            aw_held;
+  logic            aw_full;
   reg_addr_t       aw_addr;
-  logic            w_held;
+  logic            w_full;
   reg_data_t       w_data;
   reg_strb_t       w_strb;
-  logic            have_addr;
-  logic            have_data;
-  logic            b_free;
   logic            bvalid;
   logic            wr_waiting;
   logic      [1:0] bresp;
@@ -44,38 +41,40 @@ module nt_regs_axil
   logic            unused_prot;
   assign unused_prot = ^{axil.awprot, axil.arprot};
 
-  // write address and data holding slots; every handshake output is gated by rst_n so that
-  // nothing is taken or answered while reset is asserted, yet transfers start in the first cycle
-  // after it
-  assign axil.awready = rst_n && !aw_held;
-  assign axil.wready = rst_n && !w_held;
+  // write address and data slots; every handshake output is gated by rst_n so that nothing is
+  // taken or answered while reset is asserted, yet transfers start in the first cycle after it
+  assign axil.awready = rst_n && !aw_full;
+  assign axil.wready = rst_n && !w_full;
 
-  assign have_addr = rst_n && (aw_held || axil.awvalid);
-  assign have_data = rst_n && (w_held || axil.wvalid);
-  assign b_free = !bvalid || axil.bready;
-
-  // a write is issued in the cycle its address and data are both present, straight from the
-  // bus when a slot is empty, and answered when its register region reports it done
-  assign wr_valid = have_addr && have_data && b_free && !wr_waiting;
-  assign wr_addr = aw_held ? aw_addr : axil.awaddr;
-  assign wr_data = w_held ? w_data : axil.wdata;
-  assign wr_strb = w_held ? w_strb : axil.wstrb;
+  // a write is issued only from the slots, in the cycle after both are full, so that no input of
+  // the port reaches the register decode or a unit in the cycle it arrives
+  assign wr_valid = aw_full && w_full && !bvalid && !wr_waiting;
+  assign wr_addr = aw_addr;
+  assign wr_data = w_data;
+  assign wr_strb = w_strb;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      aw_held <= 1'b0;
-      w_held  <= 1'b0;
+      aw_full <= 1'b0;
+      w_full  <= 1'b0;
+    end else if (wr_valid) begin
+      aw_full <= 1'b0;
+      w_full  <= 1'b0;
     end else begin
-      aw_held <= have_addr && !wr_valid;
-      w_held  <= have_data && !wr_valid;
+      if (axil.awvalid) begin
+        aw_full <= 1'b1;
+      end
+      if (axil.wvalid) begin
+        w_full <= 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (axil.awvalid && !aw_held) begin
+    if (axil.awvalid && !aw_full) begin
       aw_addr <= axil.awaddr;
     end
-    if (axil.wvalid && !w_held) begin
+    if (axil.wvalid && !w_full) begin
       w_data <= axil.wdata;
       w_strb <= axil.wstrb;
     end

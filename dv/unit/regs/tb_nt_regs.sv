@@ -722,8 +722,10 @@ module tb_nt_regs;
     axil.awvalid = 1'b0;
     axil.wvalid  = 1'b0;
     axil.arvalid = 1'b0;
-    if (!axil.bvalid || axil.bresp != OKAY) fail("no write response in the second cycle");
     if (axil.arready && !axil.rvalid) fail("read not taken in the first cycle");
+    if (axil.awready || axil.wready) fail("write not taken in the first cycle");
+    @(negedge clk);
+    if (!axil.bvalid || axil.bresp != OKAY) fail("no write response in the third cycle");
     while (!axil.rvalid) @(negedge clk);
     if (axil.rdata != 32'h4E54_0001 || axil.rresp != OKAY) fail("first read of ID wrong");
     @(negedge clk);
@@ -1008,8 +1010,8 @@ module tb_nt_regs;
     write_reg(TIME_SET_SEC_HI, 32'h0000_9ABC);
     write_reg(TIME_ADJUST_NS, 32'hFFFF_FF00);
 
-    // both channels in one cycle with the response taken at once: the write is performed in that
-    // cycle and the pulse comes in the next
+    // both channels in one cycle with the response taken at once: the write is performed in the
+    // next cycle and the pulse comes in the one after
     b_ready_percent = 100;
     for (int command = 1; command <= 3; command++) begin
       logic [1:0] resp;
@@ -1019,10 +1021,10 @@ module tb_nt_regs;
       write_cycle = cycle;
       write_raw(TIME_CMD, 32'(command), 4'h1, resp, 0);
       idle(2);
-      if (command[0] && set_cycle != write_cycle + 1) begin
+      if (command[0] && set_cycle != write_cycle + 2) begin
         fail($sformatf("set pulse in cycle %0d for a write in %0d", set_cycle, write_cycle));
       end
-      if (command[1] && adjust_cycle != write_cycle + 1) begin
+      if (command[1] && adjust_cycle != write_cycle + 2) begin
         fail($sformatf("adjust pulse in cycle %0d for a write in %0d", adjust_cycle, write_cycle));
       end
       if (!command[0] && set_cycle != 0) fail("set pulse without the set bit");
@@ -1166,7 +1168,10 @@ module tb_nt_regs;
       logic [1:0] resp;
       fork
         write_raw(IRQ_STATUS, 32'h08, 4'h1, resp, 0);
-        link_fault[1] = 1'b1;
+        begin
+          @(negedge clk);
+          link_fault[1] = 1'b1;
+        end
       join
       idle(2);
       expect_irq_bits(5'b01000);
