@@ -335,7 +335,7 @@ An express 64-byte frame whose last byte arrives at cycle t on an idle path star
 Registers
 =========
 
-Registers are 32 bits wide at 32-bit aligned byte addresses, and the two low address bits are ignored. Writes to read-only registers and to reserved bits are ignored, reserved bits read as zero, and an address outside the map returns ``SLVERR`` on both channels. ``wstrb`` is honoured per byte. A field is stored as written, so software must keep to the ranges given here. A status bit that is set by its source in the cycle software clears it stays set. Access types: RW read-write, RO read-only, W1C write one to clear, WO write-only (reads zero), RC read with side effect.
+Registers are 32 bits wide at 32-bit aligned byte addresses, and the two low address bits are ignored. Writes to read-only registers and to reserved bits are ignored, reserved bits read as zero, and an address outside the map returns ``SLVERR`` on both channels. ``wstrb`` is honoured per byte. A field is stored as written, so software must keep to the ranges given here. A status bit that is set by its source in the cycle software clears it stays set. A write takes place in the cycle after the one in which the management port has taken both its address and its data, and every cycle figure counted from a write in this reference counts from that cycle. Access types: RW read-write, RO read-only, W1C write one to clear, WO write-only (reads zero), RC read with side effect.
 
 Global registers
 ----------------

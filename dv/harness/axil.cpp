@@ -51,7 +51,8 @@ void AxilMaster::sample(uint64_t cycle, bool awready, bool wready, bool bvalid, 
   if (state_ == State::WRITE) {
     if (pins_.awvalid && awready) aw_done_ = true;
     if (pins_.wvalid && wready) w_done_ = true;
-    if (aw_done_ && w_done_ && write_cycle == 0) write_cycle = cycle;
+    // the cycle of a write is the one after both its address and its data are taken
+    if (aw_done_ && w_done_ && write_cycle == 0) write_cycle = cycle + 1;
     if (pins_.bready && bvalid) {
       response = bresp;
       done_cycle = cycle;
