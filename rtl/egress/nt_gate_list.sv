@@ -89,13 +89,16 @@ module nt_gate_list
   logic signed  [     TIME_W-1:0] cycle_step;
   logic                           cycle_hold;
   gate_entry_t                    next_entry;
-  gate_runs_t                     next_runs;
   logic                           fetch;
+  logic                           fetch_data;
   logic         [    INDEX_W-1:0] fetch_index;
   logic                           hold_state;
   class_times_t                   run_close_step;
   class_times_t                   cycle_close_step;
   class_times_t                   swap_close_step;
+  class_times_t                   swap_cycle_close_step;
+  class_times_t                   cycle_next_close_step;
+  class_times_t                   entry_close_step;
 
   // cycle start engine
   logic                           engine_start;
@@ -193,6 +196,14 @@ module nt_gate_list
     return result;
   endfunction
 
+  function automatic time_left_t plus_cycle(input time_left_t close_time,
+                                            input logic [INTERVAL_W-1:0] cycle_time);
+    time_left_t result;
+    result.infinite = close_time.infinite;
+    result.left = close_time.left + TIME_W'(cycle_time);
+    return result;
+  endfunction
+
   // install pass, last entry first
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -251,7 +262,9 @@ module nt_gate_list
   assign engine_start = config_change || (jump && (pend_state != PEND_NONE || installed));
 
   // Times left are kept less the step of their cycle, which is known a cycle ahead, so no
-  // subtract of the step sits in front of the compares and the close times.
+  // subtract of the step sits in front of the compares and the close times. Every close time that
+  // a list start or an entry change can load is also kept ready in a register of its own, so no
+  // add sits in front of the close compares either.
   logic fire;
   logic cycle_end;
   logic entry_end;
@@ -271,9 +284,12 @@ module nt_gate_list
   class_times_t              run_close_next;
   class_times_t              cycle_close_next;
   class_times_t              swap_close_next;
+  class_times_t              swap_cycle_close_next;
+  class_times_t              cycle_next_close_next;
+  class_times_t              entry_close_next;
   class_times_t              close_next;
   logic                      running_next;
-  list_head_t                start_head;
+  gate_entry_t               start_entry;
   logic signed  [TIME_W-1:0] start_offset;
   logic                      hold_next;
 
@@ -282,23 +298,28 @@ module nt_gate_list
     current_next = current;
     take_entry = 1'b0;
     start_list = 1'b0;
-    start_head = oper_head;
+    start_entry = oper_head.entry;
     start_offset = cycle_step;
     run_close_next = run_close_step;
     cycle_close_next = cycle_close_step;
     swap_close_next = swap_close_step;
+    swap_cycle_close_next = swap_cycle_close_step;
+    cycle_next_close_next = cycle_next_close_step;
+    entry_close_next = entry_close_step;
 
     if (fire) begin
       installed_next = 1'b1;
       start_list = 1'b1;
-      start_head = pend_head;
+      start_entry = pend_head.entry;
       start_offset = swap_step;
       for (int c = 0; c < NUM_CLASSES; c++) begin
         swap_close_next[c] = TIME_NEVER;
+        swap_cycle_close_next[c] = TIME_NEVER;
       end
     end else if (cycle_end && extend) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
         cycle_close_next[c] = TIME_NEVER;
+        cycle_next_close_next[c] = TIME_NEVER;
       end
     end else if (cycle_end) begin
       start_list = 1'b1;
@@ -307,16 +328,28 @@ module nt_gate_list
       current_next = next_entry;
       for (int c = 0; c < NUM_CLASSES; c++) begin
         if (next_entry.states[c] && !current.states[c]) begin
-          run_close_next[c] = time_plus_run(entry_step, next_runs[c]);
+          run_close_next[c] = entry_close_step[c];
         end
       end
     end
 
+    // the first close of a list equals the close after a cycle kept for it, because both count
+    // down with its start time
     if (start_list) begin
-      current_next = start_head.entry;
+      current_next = start_entry;
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        run_close_next[c]   = after(start_offset, start_head.first_run[c]);
-        cycle_close_next[c] = after(start_offset, start_head.cycle_run[c]);
+        run_close_next[c] = fire ? swap_close_step[c] : cycle_close_step[c];
+        cycle_close_next[c] = fire ? swap_cycle_close_step[c] : cycle_next_close_step[c];
+        cycle_next_close_next[c] =
+            plus_cycle(cycle_close_next[c], fire ? pend.cycle_time : oper.cycle_time);
+      end
+    end
+
+    // close of every class that opens with the prefetched entry, ready for the entry change; no
+    // list start or entry change falls in the cycle of a prefetch, as entries span several cycles
+    if (fetch_data) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        entry_close_next[c] = time_plus_run(entry_step, oper_runs_read[c]);
       end
     end
 
@@ -324,10 +357,12 @@ module nt_gate_list
     if (config_change || jump) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
         swap_close_next[c] = TIME_NEVER;
+        swap_cycle_close_next[c] = TIME_NEVER;
       end
     end else if (pend_state == PEND_WAIT && swap_known && pass_done) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
         swap_close_next[c] = after(swap_step, pend_head.first_run[c]);
+        swap_cycle_close_next[c] = after(swap_step, pend_head.cycle_run[c]);
       end
     end
 
@@ -359,7 +394,7 @@ module nt_gate_list
     entry_left_next = entry_step;
     cycle_left_next = cycle_step;
     if (start_list) begin
-      entry_left_next = start_offset + TIME_W'(start_head.entry.interval);
+      entry_left_next = start_offset + TIME_W'(start_entry.interval);
       cycle_left_next = start_offset + TIME_W'(fire ? pend.cycle_time : oper.cycle_time);
     end else if (take_entry) begin
       entry_left_next = entry_step + TIME_W'(next_entry.interval);
@@ -392,6 +427,9 @@ module nt_gate_list
         run_close_step[c] <= TIME_NEVER;
         cycle_close_step[c] <= TIME_NEVER;
         swap_close_step[c] <= TIME_NEVER;
+        swap_cycle_close_step[c] <= TIME_NEVER;
+        cycle_next_close_step[c] <= TIME_NEVER;
+        entry_close_step[c] <= TIME_NEVER;
         close[c] <= TIME_NEVER;
       end
     end else begin
@@ -401,6 +439,9 @@ module nt_gate_list
         run_close_step[c]   <= time_step(run_close_next[c], step_next);
         cycle_close_step[c] <= time_step(cycle_close_next[c], step_next);
         swap_close_step[c]  <= time_step(swap_close_next[c], step_next);
+        swap_cycle_close_step[c] <= time_step(swap_cycle_close_next[c], step_next);
+        cycle_next_close_step[c] <= time_step(cycle_next_close_next[c], step_next);
+        entry_close_step[c] <= time_step(entry_close_next[c], step_next);
       end
       close <= close_next;
       running <= running_next;
@@ -493,8 +534,6 @@ module nt_gate_list
   end
 
   // prefetch of the entry after the current one
-  logic fetch_data;
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fetch_data <= 1'b0;
@@ -506,7 +545,6 @@ module nt_gate_list
   always_ff @(posedge clk) begin
     if (fetch_data) begin
       next_entry <= oper_entry_read;
-      next_runs  <= oper_runs_read;
     end
   end
 
