@@ -293,6 +293,17 @@ module nt_gate_list
   logic signed  [TIME_W-1:0] start_offset;
   logic                      hold_next;
 
+  // both outcomes of a list start formed ahead of the start selection
+  class_times_t swap_second_close;
+  class_times_t cycle_second_close;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      swap_second_close[c]  = plus_cycle(swap_cycle_close_step[c], pend.cycle_time);
+      cycle_second_close[c] = plus_cycle(cycle_next_close_step[c], oper.cycle_time);
+    end
+  end
+
   always_comb begin
     installed_next = installed;
     current_next = current;
@@ -340,8 +351,7 @@ module nt_gate_list
       for (int c = 0; c < NUM_CLASSES; c++) begin
         run_close_next[c] = fire ? swap_close_step[c] : cycle_close_step[c];
         cycle_close_next[c] = fire ? swap_cycle_close_step[c] : cycle_next_close_step[c];
-        cycle_next_close_next[c] =
-            plus_cycle(cycle_close_next[c], fire ? pend.cycle_time : oper.cycle_time);
+        cycle_next_close_next[c] = fire ? swap_second_close[c] : cycle_second_close[c];
       end
     end
 
