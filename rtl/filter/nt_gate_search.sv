@@ -40,6 +40,7 @@ module nt_gate_search
   ptp_time_t                       start_time;
   logic          [CYCLE_TIME_W-1:0] period;
   logic          [       SEC_W-1:0] seconds;
+  logic          [       SEC_W-1:0] seconds_less;
   logic          [            32:0] nanoseconds;
   logic          [CYCLE_TIME_W-1:0] remainder;
   logic          [CYCLE_TIME_W-1:0] seconds_rem;
@@ -100,17 +101,21 @@ module nt_gate_search
         ahead <= time_at_or_after(start_time, target);
         if (time_at_or_after(start_time, target)) begin
           seconds <= start_time.sec - target.sec;
+          seconds_less <= start_time.sec + ~target.sec;
           nanoseconds <= {1'b0, start_time.ns} - {1'b0, target.ns};
         end else begin
           seconds <= target.sec - start_time.sec;
+          seconds_less <= target.sec + ~start_time.sec;
           nanoseconds <= {1'b0, target.ns} - {1'b0, start_time.ns};
         end
         remainder <= '0;
         step <= '0;
       end
       SEARCH_BORROW: begin
+        // the difference less one is formed beside it, as a + ~b, to keep a borrow chain off
+        // the seconds register
         if (nanoseconds[32]) begin
-          seconds <= seconds - 1'b1;
+          seconds <= seconds_less;
           nanoseconds <= nanoseconds + {1'b0, NS_PER_SEC};
         end
       end
