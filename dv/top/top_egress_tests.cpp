@@ -794,10 +794,12 @@ void test_sched_gates(Bench &bench) {
   // mixed traffic through four entries, every frame inside an open window of its class
   size_t first = bench.deliveries.size();
   int64_t base2 = round_up(now_ns(bench) + 10 * US, 8 * US);
-  install(bench, port, base2, 8000,
-          {entry(0x0F, 2000), entry(0xF0, 2000), entry(0x80, 1000), entry(0xFF, 3000)});
+  int64_t swap2 = install(bench, port, base2, 8000,
+                          {entry(0x0F, 2000), entry(0xF0, 2000), entry(0x80, 1000), entry(0xFF, 3000)});
   random_class_traffic(bench, port, 40, 0xFF);
   bench.settle(DRAIN_LIMIT);
+  // the traffic can drain before the swap, and a list written while a swap is pending is refused
+  run_until_time(bench, swap2 + 1 * US);
 
   // a new list while traffic runs: a long class 0 frame is on the line at the swap
   // the swap falls 7 us into a cycle of the running list, where class 0 is open, as it is in the new list
