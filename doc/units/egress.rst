@@ -77,7 +77,7 @@ A ``CONFIG_CHANGE`` starts two jobs. The install pass reads the admin entries fr
 Guard bands
 ===========
 
-Each class has three close times kept as countdowns: the run close, loaded when the class opens at an entry start or a cycle start, the cycle close (next cycle start plus the class's open run from entry 0) and the swap close (swap time plus the open run from the new list's entry 0). The registered close time of the class is the least of the three. The head frame's guard duration, ``ceil((length + 22) * 82 / 256)`` ns, is computed at enqueue and kept in the queue: the link RAM carries the successor's duration, so the new head's duration is known in the cycle the head moves. Eligibility is then one compare of two registered values, which keeps the time compare out of the selection path.
+Each class has three close times kept as countdowns: the run close, loaded when the class opens at an entry start or a cycle start, the cycle close (next cycle start plus the class's open run from entry 0) and the swap close (swap time plus the open run from the new list's entry 0). The registered close time of the class is the least of the three. Every value that a list start or an entry change loads into them is kept ready in a countdown of its own, so the close time is selected from registers with no add in front of the compares. The swap and the next cycle start each keep the first close of the list and the close one cycle later, and the run close of every class that opens with the prefetched entry is formed when the entry is fetched. The head frame's guard duration, ``ceil((length + 22) * 82 / 256)`` ns, is computed at enqueue and kept in the queue: the link RAM carries the successor's duration, so the new head's duration is known in the cycle the head moves. Eligibility is then one compare of two registered values, which keeps the time compare out of the selection path.
 
 Review case R1 follows from the swap close. With class 3 open in every entry of the running list its run and cycle closes are infinite, but once the swap at T is armed the swap close is T, because class 3 is closed in the new list's entry 0, and a 1,500-byte frame (488 ns) at T - 200 ns fails the compare. While the swap time is being placed the swap close is infinite, which is safe because the swap is at least 2,048 ns away and a placement takes at most 260 cycles including the install pass of 256 entries.
 
@@ -104,7 +104,7 @@ The runner applies each entry's operation in the cycle the entry takes effect: S
 Timing
 ======
 
-The time compare is a sign test of a countdown register. The close time is registered from the least of three countdowns, and eligibility compares it with the registered head duration. The start permit compares a duration computed from the registered sop beat's length with the registered close time of its class. The start engine does one add and two subtractions of 33 bits a cycle, and the install pass one 32-bit add a class a cycle. ``make synth`` times them with the default build. The longest runs from ``swap_step`` through the start selection, the run add and the two minimum compares into the close register, with 1 ps to spare in the layout estimate. ``step_ns_next`` comes from the time base's next values without a register and reaches the close time registers with 16 ps to spare.
+The time compare is a sign test of a countdown register. The close time is registered from the least of three countdowns, and eligibility compares it with the registered head duration. The start permit compares a duration computed from the registered sop beat's length with the registered close time of its class. The start engine does one add and two subtractions of 33 bits a cycle, and the install pass one 32-bit add a class a cycle. ``make synth`` times them with the default build. The close times that a list start or an entry change loads are kept ready in registers, so the longest path runs from ``swap_step`` through the start selection and the two minimum compares into the close register. It is 21.5 ps short in the layout estimate of the last run (Known issues, Clock at the slow corner). ``step_ns_next`` comes from the time base's next values without a register and reaches the close time registers with 2.5 ps to spare.
 
 Readers
 =======

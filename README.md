@@ -53,7 +53,7 @@ doc/known_issues.rst lists every known weakness.
 | Credit-based shaper rate under overload | equal to the idle slope | 0.0000% off over 400,000 cycles in the unit test; 0.000% and -0.001% over about 8,000 cycles at the top level | `make test-sched`, `make test-top_sched_cbs` |
 | Replicated stream across two paths with injected loss | no duplicate, no loss | every sequence number delivered once and in order, with the model's counters | `make test-top_frer` |
 | Wait of a returned cell behind frees | a stated bound (12 cycles) | 11 cycles with frees at full rate | `make test-buffer` |
-| Clock at the slow corner, default build, layout estimate of synthesis | 2,560 ps (390.625 MHz) | 2,625 ps, missed by 65 ps on the path from the management write address into a gate list (listed in doc/known_issues.rst) | `make synth` |
+| Clock at the slow corner, default build, layout estimate of synthesis | 2,560 ps (390.625 MHz) | 2,664 ps, missed by 104 ps on the path from the scheduler's idle slope registers into a shaper's credit; 2,615 ps the best of the last four runs (listed in doc/known_issues.rst) | `make synth` |
 
 ## Documents
 
