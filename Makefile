@@ -62,12 +62,13 @@ test:
 	@TEST_LOG_DIR=$(TEST_BUILD)/test dv/scripts/run_tests $(if $(filter file,$(origin TESTS)),--all) \
 	  $(foreach t,$(TEST_ORDER),$(t):$(or $($(t)_TIMEOUT),$(TEST_TIMEOUT)))
 
-# every registered test under Verilator with coverage, then the merged figures of the design
+# every registered test under Verilator with coverage, which runs slower, then the merged
+# figures of the design
 COVERAGE_BUILD = $(TEST_BUILD)/coverage
 COVERAGE_TARGET = 90
 
 coverage:
-	@$(MAKE) --no-print-directory test SIM=verilator COVERAGE=1 TEST_BUILD=$(COVERAGE_BUILD) \
+	@TEST_TIMEOUT_SCALE=3 $(MAKE) --no-print-directory test SIM=verilator COVERAGE=1 TEST_BUILD=$(COVERAGE_BUILD) \
 	  $(if $(filter file,$(origin TESTS)),TESTS="$(TESTS)")
 	@$(CHECK) coverage dv/scripts/coverage_report $(COVERAGE_BUILD) $(COVERAGE_TARGET) && \
 	  cat build/check/coverage.log
