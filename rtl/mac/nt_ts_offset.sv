@@ -13,25 +13,23 @@ module nt_ts_offset
   localparam int MAX_CARRY = 3;
   localparam int CARRIES = 2 * MAX_CARRY + 1;
 
+  logic        [       47:0] seconds;
   logic signed [  SUM_W-1:0] ns_sum;
   logic signed [  SUM_W-1:0] ns_candidate [CARRIES];
   logic        [       47:0] sec_candidate[CARRIES];
   logic        [CARRIES-1:0] in_range;
   ptp_time_t                 normalized;
 
-  // The seconds of every carry are formed in the first stage, so the second holds only the
-  // remainder compares and the select.
   always_ff @(posedge clk) begin
-    ns_sum <= signed'(SUM_W'(now.ns)) + SUM_W'(signed'(offset));
-    for (int index = 0; index < CARRIES; index++) begin
-      sec_candidate[index] <= now.sec + 48'(index - MAX_CARRY);
-    end
+    seconds <= now.sec;
+    ns_sum  <= signed'(SUM_W'(now.ns)) + SUM_W'(signed'(offset));
   end
 
   // Every carry is tried in parallel, and the largest whose remainder is not negative wins.
   always_comb begin
     for (int index = 0; index < CARRIES; index++) begin
       ns_candidate[index] = ns_sum - SUM_W'(index - MAX_CARRY) * NS_PER_SEC;
+      sec_candidate[index] = seconds + 48'(index - MAX_CARRY);
       in_range[index] = !ns_candidate[index][SUM_W-1];
     end
   end
