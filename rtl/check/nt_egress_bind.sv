@@ -85,7 +85,11 @@ module nt_egress_bind;
       .next_cell    (next_cell),
       .read_distance(read_distance),
       .req_key      (req_key),
+      .words_ahead  (words_ahead),
       .in_frame     (in_frame),
+      .held         (held),
+      .read_discard (read_discard),
+      .want_frame   (want_frame),
       .head_base    (frame_entry[0].base)
   );
 

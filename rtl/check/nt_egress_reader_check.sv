@@ -21,7 +21,11 @@ module nt_egress_reader_check
     input logic [NEXT_CELL_W-1:0]            next_cell    [NUM_BANKS],
     input logic [      SEQ_W-1:0]            read_distance[NUM_BANKS],
     input logic [  NUM_BANKS-1:0][KEY_W-1:0] req_key,
+    input logic [  NUM_BANKS-1:0][      4:0] words_ahead,
     input logic                              in_frame,
+    input logic                              held,
+    input logic                              read_discard,
+    input logic                              want_frame,
     input logic [      SEQ_W-1:0]            head_base
 );
 
@@ -41,8 +45,8 @@ module nt_egress_reader_check
     urgent_read_in_time :
     assert property (@(posedge clk) disable iff (!rst_n)
         grant[b] && req_key[b][KEY_W-1:KEY_W-2] == 2'b01 && in_frame && read_base == head_base
-        |-> req_key[b][KEY_W-3:1] >= (KEY_W - 3)'(MIN_WORDS_AHEAD))
-    else $error("bank %0d urgent read granted %0d words ahead", b, req_key[b][KEY_W-3:1]);
+        |-> words_ahead[b] >= 5'(MIN_WORDS_AHEAD))
+    else $error("bank %0d urgent read granted %0d words ahead", b, words_ahead[b]);
 
     one_read_in_flight :
     assert property (@(posedge clk) disable iff (!rst_n) grant[b] |-> !in_flight[b])
@@ -52,6 +56,30 @@ module nt_egress_reader_check
     assert property (@(posedge clk) disable iff (!rst_n) rsp_hit[b] |-> in_flight[b])
     else $error("response on bank %0d with no read in flight", b);
   end
+
+  // Transmit gap: a reader left with only the frame on the wire asks for its next frame at least
+  // GAP_LEAD cycles before that frame's eop beat is loaded, so a frame queued by then is handed
+  // over, read and offered by the MAC's earliest start. It holds while the MAC takes every beat
+  // and no discard walk is loaded after the frame's reads.
+  localparam int GAP_LEAD = 4;
+
+  logic gap_clean;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gap_clean <= 1'b0;
+    end else if (!in_frame) begin
+      gap_clean <= read_base == head_base && !read_discard && !load;
+    end else if (held || load) begin
+      gap_clean <= 1'b0;
+    end
+  end
+
+  next_frame_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_done && in_frame && frame_count == 2'd1 && gap_clean && !held
+      |-> $past(want_frame, GAP_LEAD))
+  else $error("next frame asked for less than %0d cycles before the eop", GAP_LEAD);
 
   // the earlier frame's last responses may land in the load cycle, never later
   load_when_idle :

@@ -73,6 +73,8 @@ module nt_egress_reader
   logic                             read_discard;
   tclass_t                          read_class;
   logic         [FRAME_CELLS_W-1:0] read_cells;
+  logic         [FRAME_CELLS_W-1:0] read_last_cell;
+  logic         [              1:0] read_last_short;
   logic         [        SEQ_W-1:0] read_base;
   logic         [              3:0] read_copies;
   logic         [FRAME_CELLS_W-1:0] read_done_cells;
@@ -130,6 +132,9 @@ module nt_egress_reader
   // frame's sop is loaded; all other requests follow them in the same order of words ahead. While a
   // frame is on the wire the next frame's first cells count from its remaining cells, so a reader
   // near the end of a frame is not starved of the next one's first read.
+  // The last cell of a frame is ranked as if it were full. Its grant frees the reader for the next
+  // frame, which must be read in time for the MAC's earliest start after the eop, and a short last
+  // cell ends the frame up to 3 words sooner than its own deadline allows for.
   logic                   sending;
   logic                   read_fresh;
   logic [FIRST_AGE_W-1:0] first_age;
@@ -149,16 +154,24 @@ module nt_egress_reader
   assign words_in_cell = in_frame ? word_index[1:0] : 2'd0;
   assign req_copies = read_copies;
 
-  logic [NUM_BANKS-1:0] cells_left;
+  logic [NUM_BANKS-1:0]      cells_left;
+  logic [NUM_BANKS-1:0]      last_cell;
+  logic [NUM_BANKS-1:0][4:0] words_ahead;
+  logic [NUM_BANKS-1:0][4:0] rank_words;
 
   assign reads_left = cells_left != '0;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_request
     logic [SEQ_W-1:0] distance;
-    logic [      4:0] words_ahead;
 
     assign distance = read_distance[b];
-    assign words_ahead = {distance[2:0], 2'b00} - {3'b000, words_in_cell};
+    assign words_ahead[b] = {distance[2:0], 2'b00} - {3'b000, words_in_cell};
+
+    // last cell ranked by the end of the frame, never below zero words
+    assign last_cell[b] = next_cell[b] == {1'b0, read_last_cell};
+    assign rank_words[b] = !last_cell[b] ? words_ahead[b]
+        : words_ahead[b] < {3'b000, read_last_short} ? '0
+        : words_ahead[b] - {3'b000, read_last_short};
 
     assign cells_left[b] = next_cell[b] < {1'b0, read_cells};
     assign req_valid[b] = read_active && !in_flight[b] && cells_left[b]
@@ -166,7 +179,7 @@ module nt_egress_reader
     assign req_cell[b] = next_addr[b];
     assign req_key[b] = read_discard ? DISCARD_KEY
         : (first_rank && distance < SEQ_W'(NUM_BANKS)) ? first_key
-        : {!(sending && distance < SEQ_W'(URGENT_CELLS)), 1'b1, words_ahead, PREEMPTABLE};
+        : {!(sending && distance < SEQ_W'(URGENT_CELLS)), 1'b1, rank_words[b], PREEMPTABLE};
   end
 
   // cell number of a frame's first cell in bank b
@@ -180,6 +193,10 @@ module nt_egress_reader
   // read side control
   logic [FRAME_CELLS_W-1:0] hits_now;
   logic                     read_finish;
+  logic [              1:0] last_word;
+
+  // word of the last cell that holds the frame's last byte
+  assign last_word = 2'((load_desc.length[4:0] - 5'd1) >> 3);
 
   always_comb begin
     hits_now = '0;
@@ -239,6 +256,9 @@ module nt_egress_reader
     if (load) begin
       read_class <= load_class;
       read_cells <= load_desc.frame.cells;
+      read_last_cell <= load_desc.frame.cells - 1'b1;
+      // words missing from a full last cell, from the stored length
+      read_last_short <= ~last_word;
       read_base <= alloc_seq;
       read_copies <= load_desc.copies;
       read_done_cells <= '0;
