@@ -20,6 +20,7 @@ module nt_egress_reader_check
     input logic [      SEQ_W-1:0]            oldest,
     input logic [NEXT_CELL_W-1:0]            next_cell    [NUM_BANKS],
     input logic [      SEQ_W-1:0]            read_distance[NUM_BANKS],
+    input logic [      SEQ_W-1:0]            start_distance,
     input logic [  NUM_BANKS-1:0][KEY_W-1:0] req_key,
     input logic [  NUM_BANKS-1:0][      4:0] words_ahead,
     input logic                              in_frame,
@@ -80,6 +81,11 @@ module nt_egress_reader_check
       frame_done && in_frame && frame_count == 2'd1 && gap_clean && !held
       |-> $past(want_frame, GAP_LEAD))
   else $error("next frame asked for less than %0d cycles before the eop", GAP_LEAD);
+
+  start_distance_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_active |-> start_distance == read_base - oldest)
+  else $error("first cell distance register differs from the frame's first cell");
 
   // the earlier frame's last responses may land in the load cycle, never later
   load_when_idle :

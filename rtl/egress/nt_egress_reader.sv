@@ -83,6 +83,7 @@ module nt_egress_reader
 
   logic         [  FRAME_CELLS_W:0] next_cell       [NUM_BANKS];
   logic         [        SEQ_W-1:0] read_distance   [NUM_BANKS];
+  logic         [        SEQ_W-1:0] start_distance;
   cell_t                            next_addr       [NUM_BANKS];
   logic         [    NUM_BANKS-1:0] in_flight;
   logic         [       SLOT_W-1:0] next_slot       [NUM_BANKS];
@@ -134,7 +135,8 @@ module nt_egress_reader
   // near the end of a frame is not starved of the next one's first read.
   // The last cell of a frame is ranked as if it were full. Its grant frees the reader for the next
   // frame, which must be read in time for the MAC's earliest start after the eop, and a short last
-  // cell ends the frame up to 3 words sooner than its own deadline allows for.
+  // cell ends the frame up to 3 words sooner than its own deadline allows for. The first cell of
+  // every bank is ranked by the frame's first word, because the sop waits for all of them.
   logic                   sending;
   logic                   read_fresh;
   logic [FIRST_AGE_W-1:0] first_age;
@@ -155,23 +157,32 @@ module nt_egress_reader
   assign req_copies = read_copies;
 
   logic [NUM_BANKS-1:0]      cells_left;
+  logic [NUM_BANKS-1:0]      start_cell;
   logic [NUM_BANKS-1:0]      last_cell;
   logic [NUM_BANKS-1:0][4:0] words_ahead;
   logic [NUM_BANKS-1:0][4:0] rank_words;
+  logic [            4:0]    start_words;
+  logic                      start_urgent;
 
   assign reads_left = cells_left != '0;
+  assign start_words = {start_distance[2:0], 2'b00} - {3'b000, words_in_cell};
+  assign start_urgent = sending && start_distance < SEQ_W'(URGENT_CELLS);
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_request
     logic [SEQ_W-1:0] distance;
+    logic             urgent;
 
     assign distance = read_distance[b];
     assign words_ahead[b] = {distance[2:0], 2'b00} - {3'b000, words_in_cell};
 
     // last cell ranked by the end of the frame, never below zero words
+    assign start_cell[b] = next_cell[b] < (FRAME_CELLS_W + 1)'(NUM_BANKS);
     assign last_cell[b] = next_cell[b] == {1'b0, read_last_cell};
-    assign rank_words[b] = !last_cell[b] ? words_ahead[b]
+    assign rank_words[b] = start_cell[b] ? start_words
+        : !last_cell[b] ? words_ahead[b]
         : words_ahead[b] < {3'b000, read_last_short} ? '0
         : words_ahead[b] - {3'b000, read_last_short};
+    assign urgent = start_cell[b] ? start_urgent : sending && distance < SEQ_W'(URGENT_CELLS);
 
     assign cells_left[b] = next_cell[b] < {1'b0, read_cells};
     assign req_valid[b] = read_active && !in_flight[b] && cells_left[b]
@@ -179,7 +190,7 @@ module nt_egress_reader
     assign req_cell[b] = next_addr[b];
     assign req_key[b] = read_discard ? DISCARD_KEY
         : (first_rank && distance < SEQ_W'(NUM_BANKS)) ? first_key
-        : {!(sending && distance < SEQ_W'(URGENT_CELLS)), 1'b1, rank_words[b], PREEMPTABLE};
+        : {!urgent, 1'b1, rank_words[b], PREEMPTABLE};
   end
 
   // cell number of a frame's first cell in bank b
@@ -375,6 +386,15 @@ module nt_egress_reader
       end else begin
         read_distance[b] <= kept_distance;
       end
+    end
+  end
+
+  // distance of the frame's first cell, for the rank of the cells the sop waits for
+  always_ff @(posedge clk) begin
+    if (load) begin
+      start_distance <= alloc_seq - next_oldest;
+    end else begin
+      start_distance <= start_distance - released;
     end
   end
 
