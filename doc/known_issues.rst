@@ -2,7 +2,7 @@
 Known issues
 ============
 
-Each entry is a feature not yet built, a target not yet met, a failing test, or a weakness found by a test, a protocol model or by reasoning, with its reason. A failing test is also listed in ``dv/known_failures.txt``. Two registered tests fail at present: ``buffer_stripe`` (Bank imbalance) and ``egress`` at its default seed under the default simulator (Transmit gap after a short last cell).
+Each entry is a feature not yet built, a target not yet met, a failing test, or a weakness found by a test, a protocol model or by reasoning, with its reason. A failing test is also listed in ``dv/known_failures.txt``. One registered test fails at present: ``buffer_stripe`` (Bank imbalance).
 
 Features not built
 ==================
@@ -52,12 +52,14 @@ Weaknesses
      - The queue is shown sufficient by a counting argument (every request picked within 18 cycles) from the pick properties that ``make formal`` proves and from a request spacing of 10 cycles a port and for the host. A proof of queues and arbiter together (``make formal-ingress_queue-prove`` and ``make formal-ingress_queue-bmc``, kept outside ``make formal``) did not finish: pdr ran 15 minutes on the four-port build without an answer, and a bounded check reached 26 cycles in 10 minutes. A preemptable frame dropped in reassembly makes its request when the drop is seen, which can come within 10 cycles of the port's previous request, and the argument does not cover it. The ingress checker asserts that no queue overflows, and no test has tripped it.
    * - Cell write bound
      - The bound of 16 cycles from a cell's push to its write, on which the cell FIFO depth rests, is asserted and measured (14 cycles with every channel ending in one cycle, ``make test-buffer``), not proved. ``make formal`` proves only that a bank grants an offered cell within 16 cycles; a cell further back waits for the cells ahead of it, and the bank load is not part of any proof.
-   * - Transmit gap after a short last cell
-     - A reader takes its next frame only once the frame on the wire has been read whole, and the last read of that frame is ranked by its own deadline. When the last cell is short, that deadline leaves too little time for the next frame's descriptor and first read, so the next sop can come a cycle late. ``make test-egress`` at seed 1 fails on this in the line-rate scenario: a queued frame offers its sop 4 cycles after the eop against the limit of 3 for a stripped frame (2 plus 1). The read path behaves there as before the busy-bank change, because no frame in that scenario is fresh and the distance register is asserted equal to the sum it replaced, so the case predates the change and was reached by the different random sequence. The test is listed in ``dv/known_failures.txt``. Under Verilator the same seed takes another random sequence and the test passes, so a run with ``SIM=verilator`` reports the listed entry as passing. A fix would rank the last read of a frame as if its last cell were full, and the wait bound would then need arguing again.
+   * - Transmit gap of a three-cell frame in the four-port build
+     - A reader is freed for its next frame by the grant of its frame's last read, which is ranked as if its cell were full, and the next frame's first cells are ranked by its first word, so that the next sop comes no later than 2 cycles after the MAC's last slot. In the four-port build the last cell of a three-cell frame (65 to 96 bytes) becomes urgent only at sop, with a rank of 4 plus its words, and the 4 other lines can pass it, so the next sop can come up to 2 cycles late after a last cell of one word and 1 cycle after one of two. A line that passes at a frame boundary can do the same to an eight-port last cell, and after a pop the next frame's first reads have no cycle to spare. These cases are argued from the arbitration rules. No test has met them, and ``next_frame_in_time`` in the reader checker would report the first two.
+   * - Bank reads of a frame whose tag is popped
+     - The editor of a frame whose C-tag is popped takes the low half of the next stored word with each beat, so it needs every cell one beat before the words ahead of the rank count. An urgent read granted with exactly 4 words ahead, which the four-port cases allow with no margin, then lands a cycle late and the frame underruns. ``urgent_read_in_time`` counts the words as the rank does and does not see this. No test has shown an underrun, and the case was found by reading the editor.
    * - Bank read wait in the four-port build
-     - Five urgent requests meeting at one bank are served in exactly the five cycles of slack the third cell allows, so the margin is zero. The bound checker asserts in every test that an urgent read of the frame on the wire is granted with at least 4 words ahead (``urgent_read_in_time``), and no test has failed it.
+     - Five urgent requests meeting at one bank are served in exactly the five cycles of slack the third cell allows, so the margin is zero. A cell in steady state can wait its whole slack of 11 cycles, because a line's last cell, ranked up to 3 below its words ahead, can pass it a third time, and a pass at a frame boundary is not covered. The bound checker asserts in every test that an urgent read of the frame on the wire is granted with at least 4 words ahead (``urgent_read_in_time``), and no test has failed it.
    * - Bank read rank of fresh frames
-     - The first rank and its 1-cycle wait hold only for a fresh frame: enqueued to an empty queue on a line that has sent nothing for 16 cycles. A frame enqueued within 16 cycles of its line's last frame, or one that waited for its gate, can wait behind urgent reads of other ports as before. The wait bounds are argued from the arbitration rules and checked by the busy-bank, worst and aligned scenarios, not proved. A first-rank read can pass a next frame's first cell and so add a cycle to that line's gap.
+     - The first rank and its 1-cycle wait hold only for a fresh frame: enqueued to an empty queue on a line that has sent nothing for 16 cycles. A frame enqueued within 16 cycles of its line's last frame, or one that waited for its gate, can wait behind urgent reads of other ports as before. The wait bounds are argued from the arbitration rules and checked by the busy-bank, worst and aligned scenarios, not proved. A first-rank read can pass a next frame's first cell and so take the cycle to spare that the next frame's first reads have, and after a pop make that line's next sop a cycle late.
    * - Bank RAMs need one read and one write a cycle
      - The PDK's large macros have one port, so the bank, link and count RAMs need a two-macro arrangement or register files before layout.
    * - Host frames with ``err``
@@ -165,4 +167,4 @@ Weaknesses
    * - Transparent clock tests take the egress start from the line
      - The scoreboard applies the correction for the start character it saw, so the tests check the residence given the start, and the start itself only by the scheduling rules every test applies.
    * - Two lower-class frames ahead of a higher class
-     - The egress scheduling section says that a frame of a higher class enqueued after the port's pick waits for one frame. In ``top_tc`` (seed 71, every class express) port 1 had a 60-byte class 7 frame on the line when a 92-byte class 1 frame and a 68-byte class 0 frame, both already read whole, started after a class 6 frame's enqueue and ahead of it. The common strict priority check reports this, so it is off in the transparent clock tests, whose short PTP frames of random classes make the case often.
+     - The egress scheduling section says that a frame of a higher class enqueued after the port's pick waits for one frame. In ``top_tc`` (seed 71, every class express) port 1 had a 60-byte class 7 frame on the line when a 92-byte class 1 frame and a 68-byte class 0 frame, both already read whole, started after a class 6 frame's enqueue and ahead of it. The common strict priority check reports this, so it is off in the transparent clock tests, whose short PTP frames of random classes make the case often. The reader picks the frame after next as soon as the next frame's sop beat is in the editor's output register, which follows the eop of the frame on the line at once, while the MAC starts that frame only after the gap. A higher class enqueued in those cycles therefore finds two frames picked that have not started on the line, the one waiting in the output register and the one just picked. The pick follows the section's rule, because both frames were read whole before it, so the design was left as it is. The cause was found by reading the reader against this trace, and ``top_tc`` was not run again for it.

@@ -133,7 +133,7 @@ The start threshold is the set of the frame's first cells, one a bank or the who
 
 A larger threshold would break the sop latency bound, because any further cell needs a link that returns with a first cell.
 
-The MAC decides its earliest start 2 cycles after its last slot, so the sop of a frame that waits must be valid by then. The next frame's descriptor lands 2 cycles after the frame is chosen, its first cells are requested in the next cycle into the slots that the head frame leaves free, and its sop needs only the first of them in the ring. With a ring of five and every first cell in the ring, the next frame's fourth cell could be requested only once the head frame's last cell was being sent, and a short last cell left the next sop up to 4 cycles late.
+The MAC decides its earliest start 2 cycles after its last slot, so the sop of a frame that waits must be valid by then. The next frame's descriptor lands in the cycle after the frame is chosen, its first cells are requested in the next cycle into the slots that the head frame leaves free, and its sop needs only the first of them in the ring. With a ring of five and every first cell in the ring, the next frame's fourth cell could be requested only once the head frame's last cell was being sent, and a short last cell left the next sop up to 4 cycles late. How early the head frame's last read must be granted for the next sop to be on time is given in section Bank read arbitration, Transmit gap.
 
 The reader counts the responses of its frame. With the last one it pulses ``credit`` with the destination port, the class and the frame's cell count. The next frame's descriptor may land in that same cycle.
 
@@ -149,20 +149,20 @@ Each bank has one arbiter with one read a cycle. A reader's request for a bank c
      - Key order
    * - the first cell in the bank of a fresh frame on an idle line, before its sop
      - first, the longest waiting first
-   * - a cell of the frame being sent at most four cells past the cell being sent, its MAC taking beats
-     - next, fewest words ahead of the cell first, express before preemptable at equal words
+   * - a cell at most four cells past the cell being sent, its MAC taking beats (for the first cells of the next frame, the frame's first cell)
+     - next, lowest rank first, express before preemptable at equal rank
    * - any other cell (deeper in the ring, the next frame, a frame not yet started, a frame its MAC holds)
      - next, in the same order, the next frame's words counted from the cell being sent
    * - a cell of a frame being discarded
      - last
 
-The key is 8 bits: a bit that is set for the last two rows, a bit that is clear only in the first row, the words ahead and a bit that is set for a preemptable reader. A first-rank key holds only the one's complement of a 2-bit age since the frame was handed over, so it lies below every other key and the oldest first-rank request has the smallest.
+The key is 8 bits: a bit that is set for the last two rows, a bit that is clear only in the first row, the rank and a bit that is set for a preemptable reader. The rank is the words ahead, with two exceptions. The first cell of a frame in each bank is ranked, and made urgent, by the words ahead of the frame's first cell, because the sop waits for all of them (the start threshold). The last cell of a frame is ranked by its words ahead less the words its cell lacks to be full (``4 - n`` for a last cell of n words, never below zero). The reasons are given in section Transmit gap. A first-rank key holds only the one's complement of a 2-bit age since the frame was handed over, so it lies below every other key and the oldest first-rank request has the smallest.
 
 A line is a network port's two MACs, or the host. It is idle once neither of its readers has held a frame in its editor for 16 cycles (``IDLE_CYCLES``). A frame is fresh when it was enqueued to an empty queue and its reader takes it two cycles later, which an idle reader always does. The block takes one enqueue a cycle, so the first-rank requests of different cells reach a bank at most one a cycle, and the copies of a multicast frame name the same cells, so one read serves them all. A frame that waited in its queue, for its gate or for ``TX_ENABLE``, is never fresh, so a burst of such frames starting together cannot hold back a fresh one.
 
 The words ahead of a cell are the frame's words still to be sent before the cell's first word. For readers that send one word a cycle this is the time left before the cell is needed, so the order is earliest deadline first. A request is urgent from the cycle its reader loads the sop beat, and it stops being urgent in any cycle after one in which the MAC held a loaded beat inside the frame. Every reader whose request names the winner's cell in that cycle is served by the same read. The grant is registered, the bank sees the read in the next cycle and the response two cycles later, and the editor can load the cell's first word in the cycle after that, 4 cycles after the grant, so a read granted with 4 or more words ahead is in time.
 
-The distance of each bank's next cell from the oldest cell of the ring is kept in a register (``read_distance``) that is loaded from the next cycle's values, with the grant only choosing between two sums. The key is therefore formed from registers by a 5-bit subtraction and the urgency terms, and the adders of the cell sequence are off the arbitration path. Its behaviour is that of the sum it replaces, and the bound checker asserts the two equal in every cycle.
+The distance of each bank's next cell from the oldest cell of the ring is kept in a register (``read_distance``) that is loaded from the next cycle's values, with the grant only choosing between two sums. The key is therefore formed from registers by a 5-bit subtraction and the urgency terms, and the adders of the cell sequence are off the arbitration path. A second register (``start_distance``) keeps the distance of the frame's first cell in the same way. Their behaviour is that of the sums they replace, and the bound checker asserts them equal in every cycle.
 
 First-rank wait
 ---------------
@@ -172,11 +172,15 @@ First-rank requests reach a bank at most one a cycle and are served oldest first
 Urgent wait
 -----------
 
-The worst wait of an urgent request R is bounded by counting the reads granted ahead of it, by line. The two MACs of a port take turns on the line, so at most ``NUM_PORTS + 1`` lines (9 or 5) hold a reader that sends, and a reader whose MAC holds it is not urgent. A reader has at most one request at a bank. Once served, it can ask the same bank again only after the response has returned, 4 cycles later, and then for a cell ``NUM_BANKS`` places further on, with at least 12 words ahead in the eight-port build and 7 in the four-port build.
+The worst wait of an urgent request R is bounded by counting the reads granted ahead of it, by line. The two MACs of a port take turns on the line, so at most ``NUM_PORTS + 1`` lines (9 or 5) hold a reader that sends, and a reader whose MAC holds it is not urgent. A reader has at most one request at a bank. Once served with 4 or more words ahead, as the bound below gives by induction, it can ask the same bank again only after the response has returned, 4 cycles later, and then for a cell ``NUM_BANKS`` places further on, with at least 16 words ahead in the eight-port build and 8 in the four-port build. Its rank is then at least 13 and 5, because only a frame's last cell is ranked up to 3 below its words ahead, and after its last cell a reader asks for no further cell of that frame.
 
 A line passes R with a first-rank read at most once. It cannot also have passed R while sending: a reader that is granted a read with 4 or more words ahead stays in its frame at least 5 more cycles, and the line must then be idle for 16 cycles, longer than R can wait. After the first-rank read the frame's next cell in that bank becomes urgent at sop, at least 4 cycles later, with 16 words ahead in the eight-port build, when R has at most 12 left, so in that build it does not pass R. In the four-port build it becomes urgent with 8 words ahead and counts as the line's second pass, like a sending reader's return. The first rank therefore changes no figure below, because the bound counts lines, and a line that is idle sends nothing.
 
-In the eight-port build a request that has waited 4 cycles has at most 11 words ahead, so every other line passes it at most once and the wait is at most 8 cycles. In the four-port build a request with 8 words ahead is granted within 4 cycles, before any line can come back, and a request with 15 words ahead can be passed at most twice by each of the 4 other lines. The slack of a request is set by the words ahead when it becomes urgent:
+In the eight-port build a request becomes urgent with a rank of at most 16, so after 4 cycles its rank is at most 12, below that of any line coming back. Every other line passes it at most once and the wait is at most 8 cycles.
+
+In the four-port build a request with 8 words ahead is granted within 4 cycles, before any line can come back. A request R with 15 words ahead and a shift of s (0 unless it is a last cell) is passed at most twice by each of the 4 other lines with cells that are not last, because a line's second return comes at least 8 cycles after R became urgent with a rank of 8 or more, when R's rank is at most 7. A line's last cell comes back with a rank of 5 or more and can pass R a third time, but only while R's rank is 5 or more, that is up to cycle ``10 - s`` after R became urgent. Such a line was first served in one of the first ``3 - s`` cycles, one line a cycle, so at most ``3 - s`` lines pass three times and R waits at most ``11 - s`` cycles. It is granted with at least ``4 + s`` words ahead and a rank of at least 4.
+
+The slack of a request is set by its rank when it becomes urgent. For a last cell it is the slack of the transmit gap, because its words ahead exceed its rank by its shift:
 
 .. list-table::
    :header-rows: 1
@@ -200,7 +204,7 @@ In the eight-port build a request that has waited 4 cycles has at most 11 words 
      - a cell entering the ring in steady state
      - 15
      - 11 cycles
-     - 8 cycles
+     - 11 cycles
    * - four ports
      - the third cell, urgent at sop
      - 8
@@ -211,10 +215,34 @@ In the eight-port build a request that has waited 4 cycles has at most 11 words 
      - 8
      - 4 cycles
      - 4 cycles
+   * - eight ports
+     - a frame's last cell of n words, steady state
+     - 15
+     - ``7 + n`` cycles
+     - 8 cycles
+   * - four ports
+     - a frame's last cell of n words, steady state
+     - 15
+     - ``7 + n`` cycles
+     - ``7 + n`` cycles
+   * - four ports
+     - the last cell of a three-cell frame, urgent at sop
+     - 8
+     - n cycles
+     - 4 cycles
 
-The slack counts the cycles in which a grant still lets the editor load the cell's first word on time, less one. In the four-port build a cell needs the link of the cell two places before it, so a late cell can hand its lateness to the next cell of its bank. That cell then has 4 cycles of slack plus whatever the earlier cell had left, so the lateness never grows. The four-port case has no margin: five lines whose urgent requests meet at one bank in one cycle are served in exactly the 5 cycles allowed. The bound checker asserts the result directly (``urgent_read_in_time``): an urgent read of the frame on the wire is never granted with fewer than 4 words ahead. The testbench also measures the worst wait of an urgent request and of a first-rank request (``make test-egress``, ``make test-egress_4p``).
+The slack counts the cycles in which a grant still lets the editor load the cell's first word on time, less one, and for a last cell the cycles in which it is granted with a rank of 4 or more, less one. The eight-port last cell of one word has no margin, and the four-port last cell of a three-cell frame can miss its slack by up to ``4 - n`` cycles, which delays the next sop (section Transmit gap) but not the frame's own data, since its words ahead stay 4 or more. In the four-port build a cell needs the link of the cell two places before it, so a late cell can hand its lateness to the next cell of its bank. That cell then has 4 cycles of slack plus whatever the earlier cell had left, so the lateness never grows. The four-port cases have no margin: five lines whose urgent requests meet at one bank in one cycle are served in exactly the 5 cycles allowed, and a cell in steady state can wait its whole slack when three lines pass it a third time with their last cells. The bound checker asserts the result directly (``urgent_read_in_time``): an urgent read of the frame on the wire is never granted with fewer than 4 words ahead. The testbench also measures the worst wait of an urgent request and of a first-rank request (``make test-egress``, ``make test-egress_4p``).
 
-The count of returns assumes that a reader's next cell in a bank lies ``NUM_BANKS`` places on. At a frame boundary the next frame's first cell in that bank can lie closer, so a line that ends one frame and starts the next can pass R once more with the next frame's first cell. The margin of 3 cycles in the eight-port build covers three such lines, and the four-port cases of 8 words are too short for a line to return. This is argued, not proved.
+The count of returns assumes that a reader's next cell in a bank lies ``NUM_BANKS`` places on. At a frame boundary the next frame's first cell in that bank can lie closer, so a line that ends one frame and starts the next can pass R once more with the next frame's first cell in that bank, which is ranked by the frame's first word. For the words ahead, the margin of 3 cycles in the eight-port build covers three such lines, and the four-port cases of 8 words are too short for a line to return. The four-port steady case and the rank of a last cell have no margin for them. This is argued, not proved.
+
+Transmit gap
+------------
+
+The last read of a frame frees its reader for the next frame. When that read is granted in cycle g, its response arrives in g + 3, and the reader asks for its next frame in g + 2 so that the next descriptor lands no earlier than that response. The scheduler pops the frame in that cycle, the descriptor lands in g + 3, its first reads can be granted in g + 4, and its sop beat is valid in g + 9, as in section Latency. The sop waits for the first cell in the ring and for the first cell of every other bank to be granted, so all of these are ranked by the words ahead of the frame's first word. Ranked by their own words ahead, the later ones were not urgent behind a short frame and could hold the sop back by several cycles. While the MAC takes every beat of a frame that is not edited, it takes the eop beat in cycle g + W + n, W being the words ahead at the grant and n the words of the last cell. The next sop is therefore on time when W + n is at least 7 and the next frame's first reads are granted at once.
+
+Ranked as if its cell were full, a last cell granted with a rank of 4 or more has W + n of at least 8, which leaves the next frame's first reads a cycle. A push ends the frame a word later in this count. A pop ends it a word sooner, because the editor takes half of the next stored word with each beat, so for a frame whose tag is popped the margin is zero. The reader checker asserts the reader's share of the rule (``next_frame_in_time``): a reader that holds only the frame on the wire asks for its next frame at least 4 cycles before the frame's eop beat is loaded, unless the MAC held the frame or a discard walk was loaded during it. Whether a queued frame is popped at once, and whether its first reads wait, is checked by the testbench's eop-to-sop measure.
+
+The rule rests on the rank bound of the last cell, which the table above gives in every case but its last row, and which passes at frame boundaries can lower. In the four-port build the last cell of a three-cell frame (65 to 96 bytes) becomes urgent at sop with a rank of ``4 + n`` and can be passed by the 4 other lines, so the next sop can come up to ``3 - n`` cycles late.
 
 Multicast read counts
 =====================
@@ -365,7 +393,7 @@ Results of ``make test-egress`` and ``make test-egress_4p`` at seed 1 under Veri
 
 The enqueue-to-sop figure of 9 is that of a frame whose R-TAG is stripped, one cycle more than the 8 of the table in section Latency.
 
-The bound checkers (``rtl/check/nt_egress_*``) hold the concurrent assertions: per-class enqueue order at every pop, no descriptor handed out or freed twice, an enqueue always finds a descriptor, one cell a bank a cycle with every served reader naming it, the most urgent request first, at most one read in flight per reader and bank, the distance register equal to the sum it replaces, an urgent read of the frame on the wire granted with at least 4 words ahead, read counts never past ``copies`` and no read before the clear ends, and the stream rules (a beat held until taken, sop only outside a frame, ``keep`` full before eop and contiguous on it, no ``err``).
+The bound checkers (``rtl/check/nt_egress_*``) hold the concurrent assertions: per-class enqueue order at every pop, no descriptor handed out or freed twice, an enqueue always finds a descriptor, one cell a bank a cycle with every served reader naming it, the most urgent request first, at most one read in flight per reader and bank, the distance registers equal to the sums they replace, an urgent read of the frame on the wire granted with at least 4 words ahead, a reader asking for its next frame at least 4 cycles before the eop beat of the frame on the wire is loaded, read counts never past ``copies`` and no read before the clear ends, and the stream rules (a beat held until taken, sop only outside a frame, ``keep`` full before eop and contiguous on it, no ``err``).
 
 The scheduler testbench (``dv/unit/sched``) drives the four-port ``nt_egress`` with a buffer model that answers reads with correct links, MAC models that start a frame only with the permit (express first at frame boundaries, the preemptable MAC held while ``hold_request`` is asserted, no preemption), and a PTP time of 2.56 ns a cycle with the time base's fraction and requested sets and offsets. Its reference schedule is written from the interface reference: it predicts the swap time of every ``CONFIG_CHANGE``, the entry in effect at any time with cycle truncation and extension, the replacement after a time jump and the hold state. In every cycle the gate states of every port and ``hold_request`` are compared with it, and at every frame start the reference must show the class open for the frame's whole duration.
 
@@ -444,7 +472,9 @@ A discard during a link fault also needs ``TX_ENABLE``. With both a fault and ``
 
 The bank arbitration path runs from a reader's registers through the urgency key, the arbitration tree and the cell compare back into the reader's grant registers. The distance register took the two adders of the cell sequence off it. ``make synth`` on the default build lists the block's latest path at a slack of 303 ps in the layout estimate, from the register bus into the scheduler registers, and lists no path through the arbitration. Registering the whole key was tried earlier and made 7 of 18,121 queued frames in the eight-port build offer their sop 3 cycles after the MAC's last slot, so it was not adopted.
 
-The eop-to-sop bound rests on the frame on the wire being read whole early enough for the next frame's descriptor and first read, which the deadline of a short last cell does not ensure. It is not derived from the bank wait bound, and the eight-port test under the default simulator meets a case 1 cycle over it (known issues, Transmit gap after a short last cell).
+The eop-to-sop bound follows from the rank of a frame's last cell (section Transmit gap) except for the last cell of a three-cell frame in the four-port build and for passes at frame boundaries, and the next frame's first reads have a margin of one cycle, none after a frame whose tag is popped. A first-rank read or an urgent read of another line with a lower rank can take that margin.
+
+A frame whose tag is popped needs each cell one beat before its words ahead say, because the editor takes half of the next stored word with each beat. The bounds above leave a cycle for that in the eight-port build but not in the four-port cases without margin (known issues, Bank reads of a frame whose tag is popped).
 
 Line and branch coverage has not been taken on the testbench.
 
