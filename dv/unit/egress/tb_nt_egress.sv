@@ -14,6 +14,7 @@ module tb_nt_egress;
   localparam int SOP_LATENCY_LIMIT = 10;
   localparam int WATCHDOG_CYCLES = 3_000_000;
   localparam int DRAIN_LIMIT = 200_000;
+  localparam int DRAIN_QUIET = 8;
   localparam int MIN_GAP = 2;
   // the MAC decides its earliest start 2 cycles after its last slot, which follows the eop beat
   // at once or after the padding of a frame under 60 bytes
@@ -792,11 +793,19 @@ module tb_nt_egress;
   // waits until every queued copy has left (or been dropped), then checks the books
   task automatic drain(string name, bit expect_leftover);
     int waited = 0;
-    // a frame whose cells have all been read and freed may still be on its stream
-    while ((!expect_leftover && !queues_empty()) || cells_in_use != 0
-        || (expect_leftover && (mac_in_frame != '0 || tx.valid != '0))) begin
+    int quiet = 0;
+    // A frame whose cells have all been read and freed may still be on its stream, or not yet on
+    // it in the cycle between an eop and the next sop, so the block counts as drained only once
+    // nothing is left for DRAIN_QUIET cycles in a row.
+    while (quiet < DRAIN_QUIET) begin
       @(negedge clk);
       waited++;
+      if ((!expect_leftover && !queues_empty()) || cells_in_use != 0
+          || (expect_leftover && (mac_in_frame != '0 || tx.valid != '0))) begin
+        quiet = 0;
+      end else begin
+        quiet++;
+      end
       if (waited > DRAIN_LIMIT) begin
         fail($sformatf("%s: not drained, %0d cells in use", name, cells_in_use));
         break;
