@@ -52,8 +52,8 @@ Weaknesses
      - The queue is shown sufficient by a counting argument (every request picked within 18 cycles) from the pick properties that ``make formal`` proves and from a request spacing of 10 cycles a port and for the host. A proof of queues and arbiter together (``make formal-ingress_queue-prove`` and ``make formal-ingress_queue-bmc``, kept outside ``make formal``) did not finish: pdr ran 15 minutes on the four-port build without an answer, and a bounded check reached 26 cycles in 10 minutes. A preemptable frame dropped in reassembly makes its request when the drop is seen, which can come within 10 cycles of the port's previous request, and the argument does not cover it. The ingress checker asserts that no queue overflows, and no test has tripped it.
    * - Cell write bound
      - The bound of 16 cycles from a cell's push to its write, on which the cell FIFO depth rests, is asserted and measured (14 cycles with every channel ending in one cycle, ``make test-buffer``), not proved. ``make formal`` proves only that a bank grants an offered cell within 16 cycles; a cell further back waits for the cells ahead of it, and the bank load is not part of any proof.
-   * - Transmit gap of a three-cell frame in the four-port build
-     - A reader is freed for its next frame by the grant of its frame's last read, which is ranked as if its cell were full, and the next frame's first cells are ranked by its first word, so that the next sop comes no later than 2 cycles after the MAC's last slot. In the four-port build the last cell of a three-cell frame (65 to 96 bytes) becomes urgent only at sop, with a rank of 4 plus its words, and the 4 other lines can pass it, so the next sop can come up to 2 cycles late after a last cell of one word and 1 cycle after one of two. A line that passes at a frame boundary can do the same to an eight-port last cell, and after a pop the next frame's first reads have no cycle to spare. These cases are argued from the arbitration rules. No test has met them, and ``next_frame_in_time`` in the reader checker would report the first two.
+   * - Transmit gap after a short last cell
+     - A reader is freed for its next frame by the grant of its frame's last read, which is ranked as if its cell were full, and the next frame's first cells are ranked by its first word, so that the next sop comes no later than 2 cycles after the MAC's last slot. The next frame's words ahead are still counted from the cell being sent as if every cell of the frame on the wire were full, so after a short last cell its first reads rank up to 3 words late and can be passed by other lines. ``make test-egress TEST_SEED=21`` under the default simulator fails on this in the line-rate scenario: a queued frame behind a 68-byte frame offers its sop 3 cycles after the eop against the limit of 2. The test passes at its default seed and at the other seeds run (section Verification of the egress unit description), so it is not listed in ``dv/known_failures.txt``. A fix would subtract the missing words of the head frame's last cell from the next frame's ranks. Three further cases are argued from the arbitration rules and have not been met by a test: in the four-port build the last cell of a three-cell frame (65 to 96 bytes) becomes urgent only at sop with a rank of 4 plus its words and the 4 other lines can pass it, so the next sop can come up to 2 cycles late, a line that passes at a frame boundary can do the same to an eight-port last cell, and after a pop the next frame's first reads have no cycle to spare. ``next_frame_in_time`` in the reader checker would report the first two.
    * - Bank reads of a frame whose tag is popped
      - The editor of a frame whose C-tag is popped takes the low half of the next stored word with each beat, so it needs every cell one beat before the words ahead of the rank count. An urgent read granted with exactly 4 words ahead, which the four-port cases allow with no margin, then lands a cycle late and the frame underruns. ``urgent_read_in_time`` counts the words as the rank does and does not see this. No test has shown an underrun, and the case was found by reading the editor.
    * - Bank read wait in the four-port build

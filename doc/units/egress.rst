@@ -242,7 +242,7 @@ The last read of a frame frees its reader for the next frame. When that read is 
 
 Ranked as if its cell were full, a last cell granted with a rank of 4 or more has W + n of at least 8, which leaves the next frame's first reads a cycle. A push ends the frame a word later in this count. A pop ends it a word sooner, because the editor takes half of the next stored word with each beat, so for a frame whose tag is popped the margin is zero. The reader checker asserts the reader's share of the rule (``next_frame_in_time``): a reader that holds only the frame on the wire asks for its next frame at least 4 cycles before the frame's eop beat is loaded, unless the MAC held the frame or a discard walk was loaded during it. Whether a queued frame is popped at once, and whether its first reads wait, is checked by the testbench's eop-to-sop measure.
 
-The rule rests on the rank bound of the last cell, which the table above gives in every case but its last row, and which passes at frame boundaries can lower. In the four-port build the last cell of a three-cell frame (65 to 96 bytes) becomes urgent at sop with a rank of ``4 + n`` and can be passed by the 4 other lines, so the next sop can come up to ``3 - n`` cycles late.
+The rule rests on the rank bound of the last cell, which the table above gives in every case but its last row, and which passes at frame boundaries can lower. It also assumes that the next frame's first reads are ranked by their true deadline, but their words ahead are counted from the cell being sent as if every cell of the frame on the wire were full. After a short last cell they rank up to 3 words late and can be granted too late for the sop, which ``make test-egress TEST_SEED=21`` shows (section Limitations). In the four-port build the last cell of a three-cell frame (65 to 96 bytes) becomes urgent at sop with a rank of ``4 + n`` and can be passed by the 4 other lines, so the next sop can come up to ``3 - n`` cycles late.
 
 Multicast read counts
 =====================
@@ -353,7 +353,7 @@ For every frame that was queued for a reader before that reader's previous sop w
    * - reset
      - reset in mid-traffic, the clear runs again, then traffic passes
 
-Results of ``make test-egress`` and ``make test-egress_4p`` at seed 1 under Verilator (``SIM=verilator``). Under the default simulator the four-port test passes with the same worst figures, and the eight-port test stops in the line-rate scenario on the case listed in the known issues (Transmit gap after a short last cell), so its later scenarios do not run there.
+Results of ``make test-egress`` and ``make test-egress_4p`` at seed 1 under the default simulator. Under Verilator (``SIM=verilator``) the same seed takes another random sequence and gives the same worst figures, except an urgent wait of 5 cycles in the four-port build. ``make test-egress`` was also run at seeds 2 to 21 (``TEST_SEED=n``) under the default simulator. It passes at seeds 2 to 20 and fails at seed 21 on the case in section Limitations. Seeds 1, 3, 4 and 12 to 18 ran before the drain of the testbench waited for quiet cycles, and seed 2 failed then on that race. ``make test-egress_4p`` was run at seed 1 only.
 
 .. list-table::
    :header-rows: 1
@@ -385,11 +385,11 @@ Results of ``make test-egress`` and ``make test-egress_4p`` at seed 1 under Veri
    * - worst wait of an urgent bank read request
      - within the slack of the table above
      - 8
-     - 4
+     - 4 (5 under Verilator)
    * - eop to sop of a queued frame, from the MAC's last slot
      - at most 2 cycles
-     - 1 (18,034 frames)
-     - 1 (13,930 frames)
+     - 1 (18,177 frames)
+     - 1 (13,842 frames)
 
 The enqueue-to-sop figure of 9 is that of a frame whose R-TAG is stripped, one cycle more than the 8 of the table in section Latency.
 
@@ -472,7 +472,7 @@ A discard during a link fault also needs ``TX_ENABLE``. With both a fault and ``
 
 The bank arbitration path runs from a reader's registers through the urgency key, the arbitration tree and the cell compare back into the reader's grant registers. The distance register took the two adders of the cell sequence off it. ``make synth`` on the default build lists the block's latest path at a slack of 303 ps in the layout estimate, from the register bus into the scheduler registers, and lists no path through the arbitration. Registering the whole key was tried earlier and made 7 of 18,121 queued frames in the eight-port build offer their sop 3 cycles after the MAC's last slot, so it was not adopted.
 
-The eop-to-sop bound follows from the rank of a frame's last cell (section Transmit gap) except for the last cell of a three-cell frame in the four-port build and for passes at frame boundaries, and the next frame's first reads have a margin of one cycle, none after a frame whose tag is popped. A first-rank read or an urgent read of another line with a lower rank can take that margin.
+The eop-to-sop bound follows from the rank of a frame's last cell (section Transmit gap) except for the last cell of a three-cell frame in the four-port build and for passes at frame boundaries, and the next frame's first reads have a margin of one cycle, none after a frame whose tag is popped. A first-rank read or an urgent read of another line with a lower rank can take that margin. The next frame's reads are ranked as if the last cell of the frame on the wire were full, so they can also lose up to 3 cycles to other lines after a short last cell. ``make test-egress`` at seed 21 under the default simulator fails on this in the line-rate scenario: on port 7 a 206-byte frame behind a 68-byte frame, whose last cell holds one word, has its first cell granted 2 cycles late and offers its sop 3 cycles after the eop against the limit of 2 (known issues, Transmit gap after a short last cell). Subtracting the missing words of the head frame's last cell from the next frame's ranks would remove the case.
 
 A frame whose tag is popped needs each cell one beat before its words ahead say, because the editor takes half of the next stored word with each beat. The bounds above leave a cycle for that in the eight-port build but not in the four-port cases without margin (known issues, Bank reads of a frame whose tag is popped).
 
