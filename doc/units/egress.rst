@@ -353,7 +353,7 @@ For every frame that was queued for a reader before that reader's previous sop w
    * - reset
      - reset in mid-traffic, the clear runs again, then traffic passes
 
-Results of ``make test-egress`` and ``make test-egress_4p`` at seed 1 under the default simulator. Under Verilator (``SIM=verilator``) the same seed takes another random sequence and gives the same worst figures, except an urgent wait of 5 cycles in the four-port build. ``make test-egress`` was also run at seeds 2 to 21 (``TEST_SEED=n``) under the default simulator. It passes at seeds 2 to 20 and fails at seed 21 on the case in section Limitations. Seeds 1, 3, 4 and 12 to 18 ran before the drain of the testbench waited for quiet cycles, and seed 2 failed then on that race. ``make test-egress_4p`` was run at seed 1 only.
+Results of ``make test-egress`` and ``make test-egress_4p`` at seed 1 under the default simulator. Under Verilator (``SIM=verilator``) the same seed takes another random sequence and gives the same worst figures, except an eop-to-sop of 2 cycles in the eight-port build and an urgent wait of 5 cycles in the four-port build. ``make test-egress`` was also run at seeds 2 to 21 (``TEST_SEED=n``) under the default simulator. It passes at seeds 2 to 20 and fails at seed 21 on the case in section Limitations. The default-simulator runs at seed 1 and those at seeds 3, 4 and 12 to 18 were made before the testbench's drain waited for quiet cycles, and seed 2 failed then on that race. ``make test-egress_4p`` was run at seed 1 only.
 
 .. list-table::
    :header-rows: 1
