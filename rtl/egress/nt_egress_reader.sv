@@ -175,7 +175,7 @@ module nt_egress_reader
     assign distance = read_distance[b];
     assign words_ahead[b] = {distance[2:0], 2'b00} - {3'b000, words_in_cell};
 
-    // last cell ranked by the end of the frame, never below zero words
+    // start cells ranked by the frame's first word, the last cell by its end and never below zero
     assign start_cell[b] = next_cell[b] < (FRAME_CELLS_W + 1)'(NUM_BANKS);
     assign last_cell[b] = next_cell[b] == {1'b0, read_last_cell};
     assign rank_words[b] = start_cell[b] ? start_words
