@@ -1,4 +1,4 @@
-# registering a test (FLAGS, TIMEOUT in seconds and SIM are optional)
+# registering a test (FLAGS, TIMEOUT in seconds, SEED and SIM are optional)
 #   fifo_TOP = tb_nt_fifo
 #   fifo_FILES = -f $(RTL_DIR)/common/common.f dv/unit/common/tb_nt_fifo.sv
 #   fifo_FLAGS = -GDEPTH=5
@@ -16,7 +16,7 @@ sim_compiler_sim2 = $(SIM2_VERILATE)
 
 # registers start random, so a missing reset shows
 UNIT_FLAGS = --binary --assert --x-assign unique --x-initial unique --build-jobs $(BUILD_JOBS)
-UNIT_RUN_ARGS = +verilator+seed+$(TEST_SEED) +verilator+rand+reset+2
+unit_run_args = +verilator+seed+$(or $($(1)_SEED),$(TEST_SEED)) +verilator+rand+reset+2
 
 # line and branch coverage under Verilator, one data file a test; the counters on the
 # egress arbiter tree's node arrays make Verilator report a loop that the design does not have
@@ -34,8 +34,8 @@ build-$(1):
 	$$(sim_compiler_$$(or $$($(1)_SIM),$$(SIM))) $$(UNIT_FLAGS) $$(COVERAGE_FLAGS) $$(LINT_CFG) --top-module $$($(1)_TOP) -Mdir $$($(1)_DIR)/obj $$($(1)_FLAGS) $$($(1)_FILES)
 
 run-$(1):
-	$$($(1)_DIR)/obj/V$$($(1)_TOP) $$(UNIT_RUN_ARGS) $$(call unit_coverage_args,$$($(1)_DIR))
+	$$($(1)_DIR)/obj/V$$($(1)_TOP) $$(call unit_run_args,$(1)) $$(call unit_coverage_args,$$($(1)_DIR))
 
 test-$(1): build-$(1)
-	$$($(1)_DIR)/obj/V$$($(1)_TOP) $$(UNIT_RUN_ARGS) $$(call unit_coverage_args,$$($(1)_DIR))
+	$$($(1)_DIR)/obj/V$$($(1)_TOP) $$(call unit_run_args,$(1)) $$(call unit_coverage_args,$$($(1)_DIR))
 endef

@@ -13,3 +13,10 @@ egress_4p_TOP = $(egress_TOP)
 egress_4p_FILES = $(egress_FILES)
 egress_4p_FLAGS = -GNUM_PORTS=4 -MAKEFLAGS OPT_FAST=-O1
 $(eval $(call unit_test,egress_4p))
+
+# a seed whose line-rate scenario meets the transmit gap after a short last cell
+egress_seed21_TOP = $(egress_TOP)
+egress_seed21_FILES = $(egress_FILES)
+egress_seed21_FLAGS = $(egress_FLAGS)
+egress_seed21_SEED = 21
+$(eval $(call unit_test,egress_seed21))
