@@ -172,6 +172,8 @@ While it is set, each mPacket is passed by its delimiter:
 
 At the end of a start or continuation mPacket the preemptable MAC compares the CRC of every frame byte received so far with the last four bytes. If they equal the FCS, the frame ends and is checked and counted like any frame. If they equal the mCRC, the fragment ends and the frame stays open for its next continuation. Otherwise the frame ends with ``RX_FCS_ERR``. The receiver takes non-final fragments of a multiple of 8 frame bytes, which every fragment of this transmitter is. A fragment that ends with a valid mCRC after another number of bytes drops the frame and counts ``MM_ASSEMBLY_ERR``. A frame that ends whole after at least one continuation is counted in ``MM_ASSEMBLY_OK`` as well as in ``RX_FRAMES``. The other receive checks (code errors, ``MAX_FRAME`` over the reassembled length, runt) apply to the reassembled frame. An open frame stays open while express frames, verify and respond mPackets and idle pass, however long.
 
+Clearing ``PREEMPT_ENABLE`` drops an open frame at once and counts ``MM_ASSEMBLY_ERR``. While the bit is clear the preemptable MAC takes no new mPacket, so the first mPacket after it is set again must be a start fragment, and a continuation before it is discarded and counted in ``MM_SMD_ERR``. A start or continuation whose delimiter was taken before the bit was cleared is received to its end. It ends its frame as a last fragment would, or drops the frame and counts ``MM_ASSEMBLY_ERR`` if it ends with a valid mCRC.
+
 A dropped frame reaches its receive channel as an eop beat with status ``RX_ABORT`` after the beats it had delivered, and no receive error counter moves. Its status length is the bytes delivered plus one. A frame of fewer than 60 bytes in all is discarded in the channel as a runt, and a longer one makes its request and is dropped by the pipeline as a frame with a receive error. A reassembled frame reaches the pipeline like any frame of channel ``2p + 1``. Its ingress timestamp is that of the start character of its start fragment, and its eop beat comes 3 cycles after the terminate of its last fragment, as for a frame sent whole.
 
 Link fault and reset
@@ -194,7 +196,7 @@ The counters are port counters.
      - Event
    * - ``MM_ASSEMBLY_ERR``
      - 20
-     - preemptable frame dropped in reassembly (frame count or fragment count mismatch, new start, misaligned fragment, link fault)
+     - preemptable frame dropped in reassembly (frame count or fragment count mismatch, new start, misaligned fragment, link fault, ``PREEMPT_ENABLE`` cleared)
    * - ``MM_SMD_ERR``
      - 21
      - mPacket discarded for an unknown SMD or a continuation with no open frame
