@@ -1,16 +1,17 @@
 module nt_mac_bind;
 
   bind nt_mac_rx nt_mac_rx_check rx_check (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .valid    (rx.valid),
-      .keep     (rx.keep),
-      .sop      (rx.sop),
-      .eop      (rx.eop),
-      .err      (rx.status.err),
-      .frame_end(dec_end && !merge_rx),
-      .frame_cut(dec_cut && !merge_rx),
-      .merging  (merge_rx)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .valid     (rx.valid),
+      .keep      (rx.keep),
+      .sop       (rx.sop),
+      .eop       (rx.eop),
+      .err       (rx.status.err),
+      .frame_end (dec_end && !merge_rx),
+      .frame_cut (dec_cut && !merge_rx),
+      .frame_drop(abort_disable),
+      .merging   (merge_rx)
   );
 
   bind nt_mac_tx nt_mac_tx_check tx_check (

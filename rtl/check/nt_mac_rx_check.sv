@@ -10,6 +10,7 @@ module nt_mac_rx_check
     input rx_err_e       err,
     input logic          frame_end,
     input logic          frame_cut,
+    input logic          frame_drop,
     input logic          merging
 );
 
@@ -37,7 +38,8 @@ module nt_mac_rx_check
   assert property (@(posedge clk) disable iff (!rst_n)
       valid && eop |-> keep != 8'h00 && ((keep + 8'd1) & keep) == 8'h00);
 
-  // an eop beat follows the decode of the ending character by two cycles, and nothing else
+  // an eop beat follows the decode of the ending character by two cycles, or the drop of an open
+  // preemptable frame by one, and nothing else
   eop_latency :
   assert property (@(posedge clk) disable iff (!rst_n) frame_end |-> ##2 (valid && eop));
 
@@ -46,6 +48,8 @@ module nt_mac_rx_check
       frame_end, 2
   ) || $past(
       frame_cut, 2
+  ) || $past(
+      frame_drop
   ));
 
   cut_is_oversize :

@@ -22,7 +22,7 @@ module nt_mm_bind;
       .sop           (rx.sop),
       .eop           (rx.eop),
       .frame_end     (dec_end_q),
-      .fragment_end  (fragment_end),
+      .fragment_end  (fragment_tail),
       .skip          (assembly_skip),
       .abort         (abort),
       .assembly_open (assembly_open),

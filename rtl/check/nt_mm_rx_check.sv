@@ -25,6 +25,15 @@ module nt_mm_rx_check (
   // only an open frame is dropped, except for a misaligned fragment
   abort_needs_frame :
   assert property (@(posedge clk) disable iff (!rst_n) abort |-> assembly_open || fragment_end);
+  abort_eop :
+  assert property (@(posedge clk) disable iff (!rst_n) abort |=> valid && eop);
+
+  // an open frame is dropped when preemption goes off, and nothing stays open
+  open_dropped_when_off :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !merging && assembly_open && !begin_continue |-> abort);
+  closed_when_off :
+  assert property (@(posedge clk) disable iff (!rst_n) !merging |=> !assembly_open);
 
   // a continuation joins an open frame only, and a new frame never starts inside one
   continue_needs_open :

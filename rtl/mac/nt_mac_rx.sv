@@ -125,9 +125,11 @@ module nt_mac_rx
   logic                          begin_start;
   logic                          begin_continue;
   logic                          begin_reject;
+  logic                          fragment_tail;
   logic                          fragment_end;
   logic                          abort;
   logic                          abort_fault;
+  logic                          abort_disable;
 
   logic      [FAULT_TIMER_W-1:0] fault_timer;
 
@@ -188,10 +190,10 @@ module nt_mac_rx
   assign smd = state == RX_IDLE ? in_smd_low : in_smd_tail;
   assign smd_known = smd.kind != SMD_KIND_UNKNOWN;
   always_comb begin
-    if (!merge_enable) begin
+    if (PREEMPTABLE) begin
+      smd_mine = merge_enable && (smd.kind == SMD_KIND_START || smd.kind == SMD_KIND_CONTINUE);
+    end else if (!merge_enable) begin
       smd_mine = 1'b1;
-    end else if (PREEMPTABLE) begin
-      smd_mine = smd.kind == SMD_KIND_START || smd.kind == SMD_KIND_CONTINUE;
     end else begin
       smd_mine = smd.kind == SMD_KIND_EXPRESS;
     end
@@ -397,10 +399,16 @@ module nt_mac_rx
       && dec_smd_q.fragment_count == assembly_next_fragment;
   assign begin_reject = dec_begin_q && dec_smd_q.kind == SMD_KIND_CONTINUE && !begin_continue;
 
-  assign fragment_end = merge_rx && dec_end_q && !assembly_skip && !dec_empty_q && mcrc_ok
+  assign fragment_tail = PREEMPTABLE && dec_end_q && !assembly_skip && !dec_empty_q && mcrc_ok
       && dec_err_q inside {RX_OK, RX_RUNT};
+  assign fragment_end = fragment_tail && merge_enable;
   assign abort_fault = merge_rx && assembly_open && !dec_begin_q && (local_fault || remote_fault);
-  assign abort = (assembly_open && (begin_start || begin_reject)) || abort_fault
+
+  // With preemption cleared no frame can stay open across mPackets, so an open frame and a
+  // fragment that ends with an mCRC are dropped like a reassembly error.
+  assign abort_disable = PREEMPTABLE && !merge_enable
+      && ((assembly_open && !dec_begin_q) || fragment_tail);
+  assign abort = (assembly_open && (begin_start || begin_reject)) || abort_fault || abort_disable
       || (fragment_end && tail_bytes != 4'd8);
 
   // beat assembly
@@ -471,8 +479,9 @@ module nt_mac_rx
       assembly_next_fragment <= '0;
     end else if (!merge_rx) begin
       assembly_open <= 1'b0;
-      assembly_skip <= 1'b0;
-      assembly_continued <= 1'b0;
+      if (dec_end_q || dec_cut_q) begin
+        assembly_skip <= 1'b0;
+      end
     end else begin
       if (begin_start) begin
         assembly_open <= 1'b0;
