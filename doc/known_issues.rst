@@ -166,8 +166,6 @@ Weaknesses
      - The scoreboard applies the correction for the start character it saw, so the tests check the residence given the start, and the start itself only by the scheduling rules every test applies.
    * - Two lower-class frames ahead of a higher class
      - The egress scheduling section says that a frame of a higher class enqueued after the port's pick waits for one frame. In ``top_tc`` (seed 71, every class express) port 1 had a 60-byte class 7 frame on the line when a 92-byte class 1 frame and a 68-byte class 0 frame, both already read whole, started after a class 6 frame's enqueue and ahead of it. The common strict priority check reports this, so it is off in the transparent clock tests, whose short PTP frames of random classes make the case often.
-   * - Open frame when preemption is disabled
-     - Found by reading the receive MAC, not reproduced by a test. Clearing ``PREEMPT_ENABLE`` while a preemptable frame is open (between its fragments) closes it in the receiver without an eop beat, and the beat count and CRC are not restarted. The next preemptable frame after preemption is enabled again is then appended to it on channel ``2p + 1``, without a ``sop`` beat, and ends with ``RX_FCS`` and the summed length. Both frames are lost and counted as one FCS error. The interface reference gives no rule for this case. The request rate is not affected, because the joined frame is counted as one frame whose mPackets carry at least 60 bytes.
    * - Run time of the bank admission test
      - ``top_bank_admission`` runs 91,435 cycles, which took 3.8 to 4.0 minutes of processor time under the default simulator (5 to 7 minutes on a shared machine) and under one minute under Verilator, past the two minutes that most top-level tests keep to. Bank 0 reaches its limit only with 55,440 cells in the pool, and every admitted frame must then leave.
    * - Request queue depth reached at the top level

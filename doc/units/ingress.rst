@@ -153,8 +153,10 @@ A byte of the line is named by its position, eight times the cycle plus the lane
      - the open frame, dropped
    * - the cycle after the terminate of a fragment that leaves its frame open while a fault is present
      - the open frame, dropped
+   * - the line cycle two before the preemptable MAC finds ``PREEMPT_ENABLE`` clear while a frame is open
+     - the open frame, dropped
 
-A frame is open from the end of a fragment with a valid mCRC to its next continuation. The SMD of a lane-0 start lies in lane 6 of the start word, and that of a lane-4 start in lane 2 of the next word. The last point is one cycle after the terminate because the frame is found open one cycle after the fragment's end. A dropped frame has delivered whole words only, so it makes a request only with 64 bytes or more.
+A frame is open from the end of a fragment with a valid mCRC to its next continuation. The SMD of a lane-0 start lies in lane 6 of the start word, and that of a lane-4 start in lane 2 of the next word. The last point is one cycle after the terminate because the frame is found open one cycle after the fragment's end. A drop by clearing ``PREEMPT_ENABLE`` is not caused by the line, so its point is placed where a fault ordered set would have to be for a request in the same cycle. It lies one cycle after the terminate of the fragment at the earliest, and only the mPacket on the line in that cycle can hold bytes of a later request's frame, as for a drop by fault, so the facts and the arrival rule below take it unchanged. A dropped frame has delivered whole words only, so it makes a request only with 64 bytes or more.
 
 Three facts about the line follow from the receive rules.
 

@@ -259,6 +259,9 @@ The preemptable MAC keeps its byte count across the fragments of a frame and cle
 * At a continuation, the frame count and the next fragment count are compared with the open frame's. On a mismatch, or with no open frame, the mPacket is skipped to its end in the assembly stage.
 * At the end of an mPacket, the CRC of the tail is compared with the received bytes both as an FCS and as an mCRC. An mCRC on a full last word leaves the frame open and sends that word as an ordinary beat, continuing the CRC from the tail CRC. An mCRC after a part word drops the frame.
 * A link fault seen by the preemptable MAC drops an open frame.
+* A clear ``PREEMPT_ENABLE`` drops an open frame unless a continuation's delimiter is in the same stage, and turns an mCRC at the end of an mPacket into a drop. The drop is decided in the assembly stage in the first cycle the bit is seen clear, and its eop beat follows one cycle later.
+
+The preemptable MAC keeps ``assembly_skip`` and ``assembly_continued`` while ``PREEMPT_ENABLE`` is clear, so a rejected continuation stays skipped to its end and the last fragment of a frame still counts ``MM_ASSEMBLY_OK``. Its decode stage takes no delimiter while the bit is clear, also after a lane-4 start character that came in the cycle before.
 
 ``nt_mm_rx`` follows the line in a separate small state machine and compares a verify or respond mPacket word by word with its fixed contents: seven words of zeros, four zeros and ``CONTROL_MCRC``, then the terminate. ``CONTROL_MCRC`` is worked out at elaboration from the CRC definition in ``nt_mm_pkg``.
 
@@ -274,9 +277,9 @@ Bound checkers (``nt_mac_rx_check``, ``nt_mac_tx_check``, ``nt_mac_port_check``)
 
 The unit tests are ``make test-mac_port`` and ``make test-time_base``. The port test checks every FCS against zlib's CRC-32, receives every FCS-inclusive length from 64 to 2,048 bytes in both start lanes with random gaps of 5 to 24 bytes, every error kind and their precedence, runts down to an empty frame, oversize cuts, the shortest and a long gap, and the first start after initialization. It sends every length from 1 to 2,044 bytes back to back through a loopback into the receiver, checks the gap bounds and the average of exactly 12 bytes, both sources, underruns and error beats, disabled ports, link fault entry and exit in mid-frame with the exact timing, reset in mid-frame, and every timestamp with offsets near both ends of the signed range. It offers the sop of 400 frames of 60 to 459 bytes 1 to 5 cycles after the previous eop is taken, so a sop arrives in every cycle of the gap. The port's transparent clock stage takes each ``eop`` beat a cycle before its MAC, so a sop offered within 3 cycles is there by the earliest start and must keep a gap of 9 to 15 bytes, and a later one must be taken in the cycle it is offered, which is the MAC's start decision. The start character must be on the line exactly 4 cycles after the port takes the sop beat. The time base test compares every cycle of 400,000 with an exact integer model under random sets, adjustments and increments, and checks the nominal rate over 189,999 cycles to within 1 ns.
 
-``nt_mm_tx_check`` is bound to every port. It asserts that nothing preemptable starts or resumes while an express frame is waiting or being sent, that no frame or continuation starts while a hold is active, that verify and respond mPackets start only between frames, and that the verify status leaves ``SUCCEEDED`` and ``FAILED`` only for ``DISABLED`` or ``INITIAL``. ``nt_mm_rx_check`` is bound to both receive MACs. It asserts the eop beat one cycle after a frame end that is not a fragment end, no eop beat after a fragment end, a drop only of an open frame or a misaligned fragment, continuations only into an open frame, and no new frame's ``sop`` while a frame is open.
+``nt_mm_tx_check`` is bound to every port. It asserts that nothing preemptable starts or resumes while an express frame is waiting or being sent, that no frame or continuation starts while a hold is active, that verify and respond mPackets start only between frames, and that the verify status leaves ``SUCCEEDED`` and ``FAILED`` only for ``DISABLED`` or ``INITIAL``. ``nt_mm_rx_check`` is bound to both receive MACs. It asserts the eop beat one cycle after a frame end that is not a fragment end, no eop beat after a fragment end, a drop only of an open frame or of a fragment ending with an mCRC, the eop beat one cycle after every drop, a drop of the open frame whenever the sublayer is off, no open frame in the cycle after, continuations only into an open frame, and no new frame's ``sop`` while a frame is open. ``nt_mac_rx_check`` allows an eop beat with the sublayer off one cycle after such a drop.
 
-The MAC merge test is ``make test-mac_mm``. It joins two ports line to line, with a tap that can drop a verify mPacket, send local fault to a port or replace the line with mPackets from a model transmitter in the testbench. A line model parses every mPacket that each port sends, checks its delimiter, frame count and fragment count, its FCS or mCRC against zlib's ``crc32``, the 8-byte multiple and minimum of every non-final fragment and the 60 bytes of every last one, and the frames reaching the partner's two MACs are compared with those sent. The delimiter codes and the mCRC rule are typed into the testbench from the standard, not taken from ``nt_mm_pkg``. The test runs, in order: the registers, the idle-line start latency, verification with a responding partner, with a partner whose sublayer is off (three verify mPackets, then ``FAILED``, and ordinary frames still pass), with the first verify lost, and with verification disabled, the preemption delay sweep above at every ``ADD_FRAG_SIZE``, a hold in mid-frame, 300 random preemptable frames from each port with express frames and 200 holds, receive errors from the model transmitter in both start lanes (an express frame between fragments, mCRC errors in a start and a continuation, a missing start, fragment count and frame count errors, a new start inside an open frame, an unknown delimiter), 200 random frames from the model transmitter cut at random boundaries in random lanes with express frames between and about one error in eight frames (a bad CRC, a wrong fragment or frame count, a lost mPacket), checked against a receiver model of the delimiter rules, the cases found by the link model (see the model notes), a link fault while a cut frame waits, and a reset of the sending port while a cut frame waits.
+The MAC merge test is ``make test-mac_mm``. It joins two ports line to line, with a tap that can drop a verify mPacket, send local fault to a port or replace the line with mPackets from a model transmitter in the testbench. A line model parses every mPacket that each port sends, checks its delimiter, frame count and fragment count, its FCS or mCRC against zlib's ``crc32``, the 8-byte multiple and minimum of every non-final fragment and the 60 bytes of every last one, and the frames reaching the partner's two MACs are compared with those sent. The delimiter codes and the mCRC rule are typed into the testbench from the standard, not taken from ``nt_mm_pkg``. The test runs, in order: the registers, the idle-line start latency, verification with a responding partner, with a partner whose sublayer is off (three verify mPackets, then ``FAILED``, and ordinary frames still pass), with the first verify lost, and with verification disabled, the preemption delay sweep above at every ``ADD_FRAG_SIZE``, a hold in mid-frame, 300 random preemptable frames from each port with express frames and 200 holds, receive errors from the model transmitter in both start lanes (an express frame between fragments, mCRC errors in a start and a continuation, a missing start, fragment count and frame count errors, a new start inside an open frame, an unknown delimiter), ``PREEMPT_ENABLE`` cleared after the first two fragments of a frame in both start lanes (the open frame must reach the channel as an ``RX_ABORT`` eop beat after its 256 delivered bytes and count one ``MM_ASSEMBLY_ERR``, and a frame of two fragments after the bit is set again must arrive whole, with ``MM_ASSEMBLY_OK`` and ``RX_FRAMES`` counted and no FCS error, and a start fragment on the line when the bit is cleared must be dropped at its mCRC or, as a whole frame, received at its FCS), 200 random frames from the model transmitter cut at random boundaries in random lanes with express frames between and about one error in eight frames (a bad CRC, a wrong fragment or frame count, a lost mPacket), checked against a receiver model of the delimiter rules, the cases found by the link model (see the model notes), a link fault while a cut frame waits, and a reset of the sending port while a cut frame waits.
 
 .. list-table::
    :header-rows: 1

@@ -1107,6 +1107,91 @@ module tb_nt_mm;
     $display("receive errors: mCRC, fragment count, frame count, missing start, restart, unknown SMD");
   endtask
 
+  // preemption cleared while a frame waits for its continuation
+  task automatic test_disable_open();
+    bytes_t frame;
+    bytes_t next;
+    bytes_t none;
+    chars_t packet;
+    int     assembly_err;
+    int     assembly_ok;
+    int     fcs_err;
+    int     rx_frames;
+    configure(1, 1'b1, 1'b0, 0);
+    wait_idle();
+    received[3] = {};
+
+    for (int lane = 0; lane <= 4; lane += 4) begin
+      frame = random_bytes(400);
+      next = random_bytes(300);
+      assembly_err = counter(1, CNT_MM_ASSEMBLY_ERR);
+      assembly_ok = counter(1, CNT_MM_ASSEMBLY_OK);
+      fcs_err = counter(1, CNT_RX_FCS_ERR);
+      rx_frames = counter(1, CNT_RX_FRAMES);
+
+      // open frame dropped when preemption goes off
+      model_send(1, model_packet(K_START, 1, 0, none, frame[0:127], 1'b0, lane));
+      model_send(1, model_packet(K_CONTINUE, 1, 0, frame[0:127], frame[128:255], 1'b0, 4 - lane));
+      if (received[3].size() != 0) fail("disable: fragment delivered as a frame");
+      configure(1, 1'b0, 1'b0, 0);
+      wait_cycles(8);
+      // the beats delivered and one byte more, as for any reassembly drop
+      if (received[3].size() != 1) fail("disable: open frame not dropped at once");
+      else if (received[3][0].err != RX_ABORT || received[3][0].data.size() != 257)
+        fail("disable: open frame not ended as a drop");
+      else if (!bytes_equal(received[3][0].data[0:255], frame[0:255]))
+        fail("disable: beats of the dropped frame");
+      if (counter(1, CNT_MM_ASSEMBLY_ERR) != assembly_err + 1)
+        fail("disable: open frame not counted");
+      received[3] = {};
+
+      // the next frame after preemption is set again starts clean
+      configure(1, 1'b1, 1'b0, 0);
+      wait_cycles(8);
+      model_send(1, model_packet(K_START, 2, 0, none, next[0:127], 1'b0, lane));
+      model_send(1, model_packet(K_CONTINUE, 2, 0, next[0:127], next[128:299], 1'b1, 4 - lane));
+      if (received[3].size() != 1) fail("disable: next frame not received");
+      else if (received[3][0].err != RX_OK || !bytes_equal(received[3][0].data, next))
+        fail("disable: next frame not received intact");
+      if (counter(1, CNT_MM_ASSEMBLY_ERR) != assembly_err + 1)
+        fail("disable: next frame counted as an assembly error");
+      if (counter(1, CNT_MM_ASSEMBLY_OK) != assembly_ok + 1) fail("disable: MM_ASSEMBLY_OK");
+      if (counter(1, CNT_RX_FCS_ERR) != fcs_err) fail("disable: FCS error counted");
+      if (counter(1, CNT_RX_FRAMES) != rx_frames + 1) fail("disable: RX_FRAMES");
+      received[3] = {};
+
+      // a start fragment on the line when preemption goes off runs to its end, where an mCRC
+      // drops its frame and an FCS ends it
+      for (int last = 0; last <= 1; last++) begin
+        assembly_err = counter(1, CNT_MM_ASSEMBLY_ERR);
+        rx_frames = counter(1, CNT_RX_FRAMES);
+        configure(1, 1'b1, 1'b0, 0);
+        wait_cycles(8);
+        packet = model_packet(K_START, 3, 0, none, frame, 1'(last), lane);
+        foreach (packet[i]) model_line[1].push_back(packet[i]);
+        wait_cycles(8);
+        configure(1, 1'b0, 1'b0, 0);
+        if (model_line[1].size() == 0) fail("disable: register write after the fragment's end");
+        while (model_line[1].size() > 0) @(posedge clk);
+        wait_cycles(8);
+        if (received[3].size() != 1) fail("disable: fragment on the line not ended");
+        else if (last == 0 && (received[3][0].err != RX_ABORT
+                 || counter(1, CNT_MM_ASSEMBLY_ERR) != assembly_err + 1))
+          fail("disable: fragment with an mCRC not dropped");
+        else if (last == 1 && (received[3][0].err != RX_OK
+                 || !bytes_equal(received[3][0].data, frame)
+                 || counter(1, CNT_MM_ASSEMBLY_ERR) != assembly_err
+                 || counter(1, CNT_RX_FRAMES) != rx_frames + 1))
+          fail("disable: whole frame on the line not received");
+        received[3] = {};
+      end
+      configure(1, 1'b1, 1'b0, 0);
+      wait_cycles(8);
+    end
+    $display("preemption cleared with an open frame: dropped and counted, next frame intact");
+    $display("preemption cleared during a start fragment: dropped at an mCRC, received at an FCS");
+  endtask
+
   // link fault while a preempted frame waits for its continuation
   task automatic test_link_fault();
     int underrun;
@@ -1525,6 +1610,7 @@ module tb_nt_mm;
     test_hold();
     test_random();
     test_receive_errors();
+    test_disable_open();
     test_receive_random();
     test_model_cases();
     test_link_fault();
