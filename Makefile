@@ -69,9 +69,9 @@ COVERAGE_TARGET = 90
 
 coverage:
 	@TEST_TIMEOUT_SCALE=3 $(MAKE) --no-print-directory test SIM=verilator COVERAGE=1 TEST_BUILD=$(COVERAGE_BUILD) \
-	  $(if $(filter file,$(origin TESTS)),TESTS="$(TESTS)")
-	@$(CHECK) coverage dv/scripts/coverage_report $(COVERAGE_BUILD) $(COVERAGE_TARGET) && \
-	  cat build/check/coverage.log
+	  $(if $(filter file,$(origin TESTS)),TESTS="$(TESTS)"); tests=$$?; \
+	  $(CHECK) coverage dv/scripts/coverage_report $(COVERAGE_BUILD) $(COVERAGE_TARGET); report=$$?; \
+	  cat build/check/coverage.log; [ $$tests -eq 0 ] && [ $$report -eq 0 ]
 
 # one proof job a property group, named SBYFILE-TASK
 FORMAL_DIR = dv/formal
