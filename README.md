@@ -23,7 +23,7 @@ Nocera-TSN is an eight-port 25GbE time-sensitive bridge for 5G fronthaul, delive
 - 1,024 stream filters with maximum SDU and blocked-due-to-oversize state, and 256 stream gates with admin and oper gate control lists, internal priority values and the swap at a base time.
 - Flow meters (MEF 10.3 two-rate three-color markers with coupling, drop-on-yellow and mark-all-frames-red), and priority and DEI remarking by color at egress.
 - IEEE 802.1CB frame replication and elimination: sequence generation, R-TAG insert, rewrite and strip, splitting to several ports, vector and match recovery with individual recovery, reset timeouts and latent error detection.
-- A 2 MiB shared buffer of 32-byte cells in per-bank chains, with per-bank free lists, multicast read counts, per-port, per-class and pool thresholds, and a bounded wait for returned cells.
+- A 2 MiB shared buffer of 32-byte cells in per-bank chains, written in fixed bank slots of each receive line with a proved write bound, with per-bank free lists, multicast read counts, per-port, per-class, pool and per-bank admission limits so that no bank runs dry, and a bounded wait for returned cells.
 - Eight traffic classes a port under strict priority, credit-based shaping and IEEE 802.1Qbv gate control lists with guard bands, a start permit at the MAC and hold and release; prefetching buffer readers, VLAN push, pop and rewrite.
 - A host port on AXI4-Stream with a prefix header both ways and a transmit timestamp FIFO, an AXI4-Lite register file, 64-bit per-port, per-filter, per-meter and per-function counters in SRAM, and one interrupt.
 
@@ -54,6 +54,8 @@ doc/known_issues.rst lists every known weakness.
 | Replicated stream across two paths with injected loss | no duplicate, no loss | every sequence number delivered once and in order, with the model's counters | `make test-top_frer` |
 | Wait of a returned cell behind frees | a stated bound (12 cycles) | 11 cycles with frees at full rate | `make test-buffer` |
 | Wait of a cell for its bank write slot, push to write | a stated bound (16 cycles, 12 in the four-port build) | proved for every line under the receive arrival rules; longest measured 16 and 12 cycles | `make formal`, `make test-buffer`, `make test-buffer4` |
+| Long frames after short frames held by their first bank, all eight ports (design review R6) | no frame lost for lack of a cell | 824 of 920 long frames admitted and 96 refused by the bank limit as the model predicts, none counted in `DROP_NO_BUFFER` | `make test-top_bank_admission` |
+| Reassembly drops right after express frames on every port, host at full rate | every request picked within the stated bound (26 cycles) | longest pick wait 15 cycles, at most two requests in a channel queue | `make test-top_reassembly_drops` |
 | Clock at the slow corner, default build, layout estimate of synthesis | 2,560 ps (390.625 MHz) | 2,664 ps, missed by 104 ps on the path from the scheduler's idle slope registers into a shaper's credit; 2,615 ps the best of the last four runs (listed in doc/known_issues.rst) | `make synth` |
 
 ## Documents
@@ -76,4 +78,4 @@ The test command is:
 make lint test elab mutants
 ```
 
-`.ci/run` installs the packages it needs (tshark, zlib and scapy) and runs that command: lint and synthesis lint of three builds, 36 unit tests (one known failure), 56 top-level tests and 61 mutant rows. The longest test, `top_meter_rate`, runs the requirement's 400,000-cycle window and takes several minutes; no run time of the whole is claimed for this version. `make test SIM=verilator` runs the tests under Verilator instead of the default simulator, `make model` runs the protocol models, `make formal` the proofs listed in the test plan (doc/verification.rst, section Formal proofs) and `make synth` the synthesis, all three outside CI. Which tool runs each step, and the tool versions, are in tools/README.rst.
+`.ci/run` installs the packages it needs (tshark, zlib and scapy) and runs that command: lint and synthesis lint of three builds, 37 unit tests (one known failure), 58 top-level tests and 65 mutant rows. The longest test, `top_meter_rate`, runs the requirement's 400,000-cycle window and takes several minutes; no run time of the whole is claimed for this version. `make test SIM=verilator` runs the tests under Verilator instead of the default simulator, `make model` runs the protocol models, `make formal` the proofs listed in the test plan (doc/verification.rst, section Formal proofs), `make coverage` every test under Verilator with line and branch coverage (it needs lcov) and `make synth` the synthesis, all four outside CI. The eight-port arbiter proof alone takes up to 15 minutes and a coverage run about two hours on a shared machine, so neither is part of CI yet. Which tool runs each step, and the tool versions, are in tools/README.rst.
