@@ -545,6 +545,28 @@ The ``buf_arb`` jobs cover the round robins of the free lists. The ``buf_line`` 
      - ``top_tc_udp`` on the minimum build, with four rounds in place of eight.
      - minimum build
 
+Coverage
+========
+
+``make coverage`` runs every registered test under Verilator with line coverage (``--coverage-line``, which also counts the arms of every branch), each test writing its own data file, merges the files and reports the lines and branches of the design (``rtl/``, without the bound checkers) in total and by unit. It fails when either total is below the requirement's 90%. The counts are Verilator's, as lcov summarizes them, and no line or branch is excluded. Time limits are three times those of ``make test``, because the instrumented builds run slower.
+
+One full run was made, on the design before this version's bank write slots, bank admission limit, three-entry request queue, management port slice, egress reader ranks and receive rule for a disabled preemption, so the figures below are of that design. It took about two hours on a shared machine. Four unit tests failed there and left no data (``buffer`` on a checker of the cell writer that the write slots have since replaced, ``egress_4p`` on its drain check that has since been fixed, and the two known failures of that design, ``egress`` and ``buffer_stripe``), so their units are counted from the other tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Lines
+     - Branches
+   * - ``make coverage``, total of the design
+     - 99.0% (5,900 of 5,957)
+     - 88.1% (48,182 of 54,672)
+   * - lowest units
+     - ``egress`` 98.3%, ``mac`` 98.4%
+     - ``mac`` 75.8%, ``filter`` 83.4%, ``streamid`` 84.7%
+
+The branch total is below the 90% target, and no run has been made on the current design. Neither is part of CI yet.
+
 Running
 =======
 
