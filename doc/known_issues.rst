@@ -2,7 +2,7 @@
 Known issues
 ============
 
-Each entry is a feature not yet built, a target not yet met, a failing test, or a weakness found by a test, a protocol model or by reasoning, with its reason. A failing test is also listed in ``dv/known_failures.txt``. One registered test fails at present: ``egress_seed21``, the egress unit test at seed 21 under the default simulator (Transmit gap after a short last cell).
+Each entry is a feature not yet built, a target not yet met, a failing test, or a weakness found by a test, a protocol model or by reasoning, with its reason. A failing test is also listed in ``dv/known_failures.txt``.
 
 Features not built
 ==================
@@ -53,7 +53,7 @@ Weaknesses
    * - Cell write bound
      - The write bounds of 16 and 12 cycles from push to write are proved for one receive line's write logic under its arrival rules: one beat a cycle on the line, an idle cycle after an mPacket, the eops of frames of 64 bytes or more 10 cycles apart, and a preemptable frame cut only after eight beats of its fragment. That the port MACs and the host port keep these rules is asserted at the buffer's input in every simulation, not proved. A partner that sends non-final fragments shorter than 64 bytes breaks the last rule, and its cells can then wait up to 18 cycles (15 in the four-port build) or have their frame refused. The proof's wrapper restates the cell writer's push rules (a cell every four beats and at ``eop``, the first two at the eighth beat, banks in stripe order) instead of instantiating ``nt_buf_write``.
    * - Transmit gap after a short last cell
-     - A reader is freed for its next frame by the grant of its frame's last read, which is ranked as if its cell were full, and the next frame's first cells are ranked by its first word, so that the next sop comes no later than 2 cycles after the MAC's last slot. The next frame's words ahead are still counted from the cell being sent as if every cell of the frame on the wire were full, so after a short last cell its first reads rank up to 3 words late and can be passed by other lines. ``make test-egress_seed21`` (the egress unit test at seed 21) fails on this under the default simulator in the line-rate scenario: a queued frame behind a 68-byte frame offers its sop 3 cycles after the eop against the limit of 2. It is listed in ``dv/known_failures.txt``. ``make test-egress`` passes at its default seed and at the other seeds run (section Verification of the egress unit description). A fix would subtract the missing words of the head frame's last cell from the next frame's ranks. Three further cases are argued from the arbitration rules and have not been met by a test: in the four-port build the last cell of a three-cell frame (65 to 96 bytes) becomes urgent only at sop with a rank of 4 plus its words and the 4 other lines can pass it, so the next sop can come up to 2 cycles late, a line that passes at a frame boundary can do the same to an eight-port last cell, and after a pop the next frame's first reads have no cycle to spare. ``next_frame_in_time`` in the reader checker would report the first two.
+     - A reader is freed for its next frame by the grant of its frame's last read, which is ranked as if its cell were full, and the next frame's first cells are ranked by its first word, so that the next sop comes no later than 2 cycles after the MAC's last slot. The next frame's ranks are shortened by the words that the last cell of the frame on the wire lacks, which removed the late sop of ``make test-egress_seed21``. Three further cases are argued from the arbitration rules and have not been met by a test: in the four-port build the last cell of a three-cell frame (65 to 96 bytes) becomes urgent only at sop with a rank of 4 plus its words and the 4 other lines can pass it, so the next sop can come up to 2 cycles late, a line that passes at a frame boundary can do the same to an eight-port last cell, and after a pop the next frame's first reads have no cycle to spare. ``next_frame_in_time`` in the reader checker would report the first two.
    * - Bank reads of a frame whose tag is popped
      - The editor of a frame whose C-tag is popped takes the low half of the next stored word with each beat, so it needs every cell one beat before the words ahead of the rank count. An urgent read granted with exactly 4 words ahead, which the four-port cases allow with no margin, then lands a cycle late and the frame underruns. ``urgent_read_in_time`` counts the words as the rank does and does not see this. No test has shown an underrun, and the case was found by reading the editor.
    * - Bank read wait in the four-port build

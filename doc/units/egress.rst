@@ -162,7 +162,7 @@ A line is a network port's two MACs, or the host. It is idle once neither of its
 
 The words ahead of a cell are the frame's words still to be sent before the cell's first word. For readers that send one word a cycle this is the time left before the cell is needed, so the order is earliest deadline first. A request is urgent from the cycle its reader loads the sop beat, and it stops being urgent in any cycle after one in which the MAC held a loaded beat inside the frame. Every reader whose request names the winner's cell in that cycle is served by the same read. The grant is registered, the bank sees the read in the next cycle and the response two cycles later, and the editor can load the cell's first word in the cycle after that, 4 cycles after the grant, so a read granted with 4 or more words ahead is in time.
 
-The distance of each bank's next cell from the oldest cell of the ring is kept in a register (``read_distance``) that is loaded from the next cycle's values, with the grant only choosing between two sums. The key is therefore formed from registers by a 5-bit subtraction and the urgency terms, and the adders of the cell sequence are off the arbitration path. A second register (``start_distance``) keeps the distance of the frame's first cell in the same way. Their behaviour is that of the sums they replace, and the bound checker asserts them equal in every cycle.
+The distance of each bank's next cell from the oldest cell of the ring is kept in a register (``read_distance``) that is loaded from the next cycle's values, with the grant only choosing between two sums. The key is therefore formed from registers by a 5-bit subtraction and the urgency terms, and the adders of the cell sequence are off the arbitration path. A second register (``start_distance``) keeps the distance of the frame's first cell in the same way. The words ahead of these cells, less the words that the last cell of the frame on the wire lacks when the reads are for the next frame (``ahead_short``), are registered beside them, so the key still starts with one 5-bit subtraction. Their behaviour is that of the sums they replace, and the bound checker asserts them equal in every cycle.
 
 First-rank wait
 ---------------
@@ -242,7 +242,7 @@ The last read of a frame frees its reader for the next frame. When that read is 
 
 Ranked as if its cell were full, a last cell granted with a rank of 4 or more has W + n of at least 8, which leaves the next frame's first reads a cycle. A push ends the frame a word later in this count. A pop ends it a word sooner, because the editor takes half of the next stored word with each beat, so for a frame whose tag is popped the margin is zero. The reader checker asserts the reader's share of the rule (``next_frame_in_time``): a reader that holds only the frame on the wire asks for its next frame at least 4 cycles before the frame's eop beat is loaded, unless the MAC held the frame or a discard walk was loaded during it. Whether a queued frame is popped at once, and whether its first reads wait, is checked by the testbench's eop-to-sop measure.
 
-The rule rests on the rank bound of the last cell, which the table above gives in every case but its last row, and which passes at frame boundaries can lower. It also assumes that the next frame's first reads are ranked by their true deadline, but their words ahead are counted from the cell being sent as if every cell of the frame on the wire were full. After a short last cell they rank up to 3 words late and can be granted too late for the sop, which ``make test-egress TEST_SEED=21`` shows (section Limitations). In the four-port build the last cell of a three-cell frame (65 to 96 bytes) becomes urgent at sop with a rank of ``4 + n`` and can be passed by the 4 other lines, so the next sop can come up to ``3 - n`` cycles late.
+The rule rests on the rank bound of the last cell, which the table above gives in every case but its last row, and which passes at frame boundaries can lower. It also assumes that the next frame's first reads are ranked by their true deadline. Their words ahead are counted from the cell being sent, so the words that the last cell of the frame on the wire lacks (``4 - n``, the shift of that cell's own rank) are subtracted from every rank of the next frame. Without this they ranked up to 3 words late after a short last cell, and ``make test-egress_seed21`` offered a sop 3 cycles after the eop. In the four-port build the last cell of a three-cell frame (65 to 96 bytes) becomes urgent at sop with a rank of ``4 + n`` and can be passed by the 4 other lines, so the next sop can come up to ``3 - n`` cycles late.
 
 Multicast read counts
 =====================
@@ -353,7 +353,7 @@ For every frame that was queued for a reader before that reader's previous sop w
    * - reset
      - reset in mid-traffic, the clear runs again, then traffic passes
 
-Results of ``make test-egress`` and ``make test-egress_4p`` at seed 1 under the default simulator. Under Verilator (``SIM=verilator``) the same seed takes another random sequence and gives the same worst figures, except an eop-to-sop of 2 cycles in the eight-port build and an urgent wait of 5 cycles in the four-port build. ``make test-egress`` was also run at seeds 2 to 21 (``TEST_SEED=n``) under the default simulator. It passes at seeds 2 to 20 and fails at seed 21 on the case in section Limitations. The default-simulator runs at seed 1 and those at seeds 3, 4 and 12 to 18 were made before the testbench's drain waited for quiet cycles, and seed 2 failed then on that race. ``make test-egress_4p`` was run at seed 1 only.
+Results of ``make test-egress`` and ``make test-egress_4p`` at seed 1 under the default simulator, with the next frame's ranks shortened after a short last cell. ``make test-egress`` under Verilator (``SIM=verilator``) and ``make test-egress_seed21`` give the same worst figures in the eight-port build. Before that change ``make test-egress`` was also run at seeds 2 to 21 (``TEST_SEED=n``) under the default simulator and passed at seeds 2 to 20, and the four-port build under Verilator gave an urgent wait of 5 cycles. Seeds 2 to 20 have not been run again since.
 
 .. list-table::
    :header-rows: 1
@@ -388,12 +388,12 @@ Results of ``make test-egress`` and ``make test-egress_4p`` at seed 1 under the 
      - 4 (5 under Verilator)
    * - eop to sop of a queued frame, from the MAC's last slot
      - at most 2 cycles
-     - 1 (18,177 frames)
-     - 1 (13,842 frames)
+     - 2 (17,983 frames)
+     - 1 (14,009 frames)
 
 The enqueue-to-sop figure of 9 is that of a frame whose R-TAG is stripped, one cycle more than the 8 of the table in section Latency.
 
-The bound checkers (``rtl/check/nt_egress_*``) hold the concurrent assertions: per-class enqueue order at every pop, no descriptor handed out or freed twice, an enqueue always finds a descriptor, one cell a bank a cycle with every served reader naming it, the most urgent request first, at most one read in flight per reader and bank, the distance registers equal to the sums they replace, an urgent read of the frame on the wire granted with at least 4 words ahead, a reader asking for its next frame at least 4 cycles before the eop beat of the frame on the wire is loaded, read counts never past ``copies`` and no read before the clear ends, and the stream rules (a beat held until taken, sop only outside a frame, ``keep`` full before eop and contiguous on it, no ``err``).
+The bound checkers (``rtl/check/nt_egress_*``) hold the concurrent assertions: per-class enqueue order at every pop, no descriptor handed out or freed twice, an enqueue always finds a descriptor, one cell a bank a cycle with every served reader naming it, the most urgent request first, at most one read in flight per reader and bank, the distance and words registers equal to the sums they replace, the next frame's ranks shortened by the words the last cell of the frame on the wire lacks, an urgent read of the frame on the wire granted with at least 4 words ahead, a reader asking for its next frame at least 4 cycles before the eop beat of the frame on the wire is loaded, read counts never past ``copies`` and no read before the clear ends, and the stream rules (a beat held until taken, sop only outside a frame, ``keep`` full before eop and contiguous on it, no ``err``).
 
 The scheduler testbench (``dv/unit/sched``) drives the four-port ``nt_egress`` with a buffer model that answers reads with correct links, MAC models that start a frame only with the permit (express first at frame boundaries, the preemptable MAC held while ``hold_request`` is asserted, no preemption), and a PTP time of 2.56 ns a cycle with the time base's fraction and requested sets and offsets. Its reference schedule is written from the interface reference: it predicts the swap time of every ``CONFIG_CHANGE``, the entry in effect at any time with cycle truncation and extension, the replacement after a time jump and the hold state. In every cycle the gate states of every port and ``hold_request`` are compared with it, and at every frame start the reference must show the class open for the frame's whole duration.
 
@@ -472,7 +472,7 @@ A discard during a link fault also needs ``TX_ENABLE``. With both a fault and ``
 
 The bank arbitration path runs from a reader's registers through the urgency key, the arbitration tree and the cell compare back into the reader's grant registers. The distance register took the two adders of the cell sequence off it. ``make synth`` on the default build lists the block's latest path at a slack of 303 ps in the layout estimate, from the register bus into the scheduler registers, and lists no path through the arbitration. Registering the whole key was tried earlier and made 7 of 18,121 queued frames in the eight-port build offer their sop 3 cycles after the MAC's last slot, so it was not adopted.
 
-The eop-to-sop bound follows from the rank of a frame's last cell (section Transmit gap) except for the last cell of a three-cell frame in the four-port build and for passes at frame boundaries, and the next frame's first reads have a margin of one cycle, none after a frame whose tag is popped. A first-rank read or an urgent read of another line with a lower rank can take that margin. The next frame's reads are ranked as if the last cell of the frame on the wire were full, so they can also lose up to 3 cycles to other lines after a short last cell. ``make test-egress`` at seed 21 under the default simulator fails on this in the line-rate scenario: on port 7 a 206-byte frame behind a 68-byte frame, whose last cell holds one word, has its first cell granted 2 cycles late and offers its sop 3 cycles after the eop against the limit of 2 (known issues, Transmit gap after a short last cell). Subtracting the missing words of the head frame's last cell from the next frame's ranks would remove the case.
+The eop-to-sop bound follows from the rank of a frame's last cell (section Transmit gap) except for the last cell of a three-cell frame in the four-port build and for passes at frame boundaries, and the next frame's first reads have a margin of one cycle, none after a frame whose tag is popped. A first-rank read or an urgent read of another line with a lower rank can take that margin (known issues, Transmit gap after a short last cell).
 
 A frame whose tag is popped needs each cell one beat before its words ahead say, because the editor takes half of the next stored word with each beat. The bounds above leave a cycle for that in the eight-port build but not in the four-port cases without margin (known issues, Bank reads of a frame whose tag is popped).
 

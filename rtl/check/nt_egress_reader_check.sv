@@ -23,6 +23,10 @@ module nt_egress_reader_check
     input logic [      SEQ_W-1:0]            start_distance,
     input logic [  NUM_BANKS-1:0][KEY_W-1:0] req_key,
     input logic [  NUM_BANKS-1:0][      4:0] words_ahead,
+    input logic [            4:0]            read_words   [NUM_BANKS],
+    input logic [            4:0]            start_words_ahead,
+    input logic [            1:0]            ahead_short,
+    input logic [            4:0]            head_length,
     input logic                              in_frame,
     input logic                              held,
     input logic                              read_discard,
@@ -48,6 +52,11 @@ module nt_egress_reader_check
         grant[b] && req_key[b][KEY_W-1:KEY_W-2] == 2'b01 && in_frame && read_base == head_base
         |-> words_ahead[b] >= 5'(MIN_WORDS_AHEAD))
     else $error("bank %0d urgent read granted %0d words ahead", b, words_ahead[b]);
+
+    words_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        read_active |-> read_words[b] == {read_distance[b][2:0], 2'b00} - {3'b000, ahead_short})
+    else $error("bank %0d words register differs from its distance", b);
 
     one_read_in_flight :
     assert property (@(posedge clk) disable iff (!rst_n) grant[b] |-> !in_flight[b])
@@ -86,6 +95,24 @@ module nt_egress_reader_check
   assert property (@(posedge clk) disable iff (!rst_n)
       read_active |-> start_distance == read_base - oldest)
   else $error("first cell distance register differs from the frame's first cell");
+
+  start_words_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_active |-> start_words_ahead == {start_distance[2:0], 2'b00} - {3'b000, ahead_short})
+  else $error("first cell words register differs from its distance");
+
+  // the next frame's reads count the words the last cell of the frame on the wire lacks
+  logic [4:0] head_tail;
+  logic [1:0] head_missing;
+
+  assign head_tail = head_length - 5'd1;
+  assign head_missing = 2'd3 - 2'(head_tail >> 3);
+
+  ahead_short_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_active && !read_discard
+      |-> ahead_short == (read_base != head_base ? head_missing : 2'd0))
+  else $error("missing words of the head frame's last cell not applied to the next frame");
 
   // the earlier frame's last responses may land in the load cycle, never later
   load_when_idle :

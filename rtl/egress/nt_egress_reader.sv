@@ -84,6 +84,9 @@ module nt_egress_reader
   logic         [  FRAME_CELLS_W:0] next_cell       [NUM_BANKS];
   logic         [        SEQ_W-1:0] read_distance   [NUM_BANKS];
   logic         [        SEQ_W-1:0] start_distance;
+  logic         [              4:0] read_words      [NUM_BANKS];
+  logic         [              4:0] start_words_ahead;
+  logic         [              1:0] ahead_short;
   cell_t                            next_addr       [NUM_BANKS];
   logic         [    NUM_BANKS-1:0] in_flight;
   logic         [       SLOT_W-1:0] next_slot       [NUM_BANKS];
@@ -165,7 +168,7 @@ module nt_egress_reader
   logic                      start_urgent;
 
   assign reads_left = cells_left != '0;
-  assign start_words = {start_distance[2:0], 2'b00} - {3'b000, words_in_cell};
+  assign start_words = start_words_ahead - {3'b000, words_in_cell};
   assign start_urgent = sending && start_distance < SEQ_W'(URGENT_CELLS);
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_request
@@ -173,7 +176,7 @@ module nt_egress_reader
     logic             urgent;
 
     assign distance = read_distance[b];
-    assign words_ahead[b] = {distance[2:0], 2'b00} - {3'b000, words_in_cell};
+    assign words_ahead[b] = read_words[b] - {3'b000, words_in_cell};
 
     // start cells ranked by the frame's first word, the last cell by its end and never below zero
     assign start_cell[b] = next_cell[b] < (FRAME_CELLS_W + 1)'(NUM_BANKS);
@@ -364,19 +367,72 @@ module nt_egress_reader
     end
   end
 
+  // words missing from the last cell of the frame on the wire while the reads are for the next one
+  // The next frame's words ahead are counted from the ring cells, so they are shortened by this
+  // amount to give the true words ahead after a short last cell.
+  logic [1:0] head_last_word;
+  logic [1:0] next_ahead_short;
+  logic       ahead_shortened;
+
+  assign head_last_word = 2'((frame_entry[0].desc.length[4:0] - 5'd1) >> 3);
+
+  always_comb begin
+    next_ahead_short = ahead_short;
+    if (load) begin
+      next_ahead_short = (frame_count == 2'd1 && !frame_done) ? ~head_last_word : 2'd0;
+    end else if (frame_done) begin
+      next_ahead_short = 2'd0;
+    end
+  end
+
+  assign ahead_shortened = next_ahead_short != 2'd0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ahead_short <= '0;
+    end else begin
+      ahead_short <= next_ahead_short;
+    end
+  end
+
   // distance of each bank's next cell from the oldest ring cell
   // It is formed from the next cycle's values, so the urgency key starts at a register rather than
-  // behind two adders. The grant only picks one of two sums, to keep it off the adders.
+  // behind two adders. The grant only picks one of two sums, to keep it off the adders. The words
+  // ahead are registered the same way, a shortened count taking the sums less one cell, which are
+  // formed beside them (a + ~b is a - b - 1).
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_distance
     logic [SEQ_W-1:0] load_distance;
     logic [SEQ_W-1:0] kept_distance;
     logic [SEQ_W-1:0] granted_distance;
+    logic [      2:0] load_less;
+    logic [      2:0] kept_less;
+    logic [      2:0] granted_less;
+    logic [      2:0] next_cells;
+    logic [      2:0] next_less;
 
     assign load_distance = alloc_seq + SEQ_W'(bank_offset(
         NB_W'(b), load_desc.frame.first_bank[NB_W-1:0]
     )) - next_oldest;
     assign kept_distance = read_distance[b] - released;
     assign granted_distance = kept_distance + SEQ_W'(NUM_BANKS);
+    assign load_less = 3'(alloc_seq + SEQ_W'(bank_offset(
+        NB_W'(b), load_desc.frame.first_bank[NB_W-1:0]
+    )) + ~next_oldest);
+    assign kept_less = 3'(read_distance[b] + ~released);
+    assign granted_less = kept_less + 3'(NUM_BANKS);
+
+    always_comb begin
+      if (load) begin
+        next_cells = load_distance[2:0];
+        next_less  = load_less;
+      end else if (grant[b]) begin
+        next_cells = granted_distance[2:0];
+        next_less  = granted_less;
+      end else begin
+        next_cells = kept_distance[2:0];
+        next_less  = kept_less;
+      end
+    end
 
     always_ff @(posedge clk) begin
       if (load) begin
@@ -386,16 +442,29 @@ module nt_egress_reader
       end else begin
         read_distance[b] <= kept_distance;
       end
+      read_words[b] <= {ahead_shortened ? next_less : next_cells, -next_ahead_short};
     end
   end
 
   // distance of the frame's first cell, for the rank of the cells the sop waits for
-  always_ff @(posedge clk) begin
+  logic [SEQ_W-1:0] next_start_distance;
+  logic [      2:0] next_start_less;
+
+  always_comb begin
     if (load) begin
-      start_distance <= alloc_seq - next_oldest;
+      next_start_distance = alloc_seq - next_oldest;
+      next_start_less = 3'(alloc_seq + ~next_oldest);
     end else begin
-      start_distance <= start_distance - released;
+      next_start_distance = start_distance - released;
+      next_start_less = 3'(start_distance + ~released);
     end
+  end
+
+  always_ff @(posedge clk) begin
+    start_distance <= next_start_distance;
+    start_words_ahead <= {
+      ahead_shortened ? next_start_less : next_start_distance[2:0], -next_ahead_short
+    };
   end
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
