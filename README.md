@@ -78,4 +78,4 @@ The test command is:
 make lint test elab mutants
 ```
 
-`.ci/run` installs the packages it needs (tshark, zlib and scapy) and runs that command: lint and synthesis lint of three builds, 37 unit tests (one known failure), 58 top-level tests and 65 mutant rows. The longest test, `top_meter_rate`, runs the requirement's 400,000-cycle window and takes several minutes; no run time of the whole is claimed for this version. `make test SIM=verilator` runs the tests under Verilator instead of the default simulator, `make model` runs the protocol models, `make formal` the proofs listed in the test plan (doc/verification.rst, section Formal proofs), `make coverage` every test under Verilator with line and branch coverage (it needs lcov) and `make synth` the synthesis, all four outside CI. The eight-port arbiter proof alone takes up to 15 minutes and a coverage run about two hours on a shared machine, so neither is part of CI yet. Which tool runs each step, and the tool versions, are in tools/README.rst.
+`.ci/run` installs the packages it needs (tshark, zlib and scapy) and runs that command: lint and synthesis lint of three builds, 37 unit tests, 58 top-level tests and 65 mutant rows. The longest test, `top_meter_rate`, runs the requirement's 400,000-cycle window and takes several minutes; no run time of the whole is claimed for this version. `make test SIM=verilator` runs the tests under Verilator instead of the default simulator, `make model` runs the protocol models, `make formal` the proofs listed in the test plan (doc/verification.rst, section Formal proofs), `make coverage` every test under Verilator with line and branch coverage (it needs lcov) and `make synth` the synthesis, all four outside CI. The eight-port arbiter proof alone takes up to 15 minutes and a coverage run about two hours on a shared machine, so neither is part of CI yet. Which tool runs each step, and the tool versions, are in tools/README.rst.
