@@ -18,6 +18,8 @@ namespace {
 constexpr int FCS_BYTES = 4;
 constexpr uint64_t DRAIN_LIMIT = 80000;
 constexpr int NUM_BANKS = NUM_PORTS / 2;
+// the bank admission plan is written for the eight-port build, whose four banks its tables name
+constexpr int PLAN_BANKS = 4;
 
 uint64_t next_payload_id = 0x7000000;
 
@@ -97,8 +99,8 @@ int cells_of(int length_with_fcs) {
 // the held port of a two-cell frame by its first bank: frames that start in the first or the last bank hold
 // a cell of bank 0 and go to the skewed ports; the others hold none and go to the other ports
 int short_destination(int from, int first_bank) {
-  static const int lower_half[NUM_BANKS] = {4, 6, 7, 5};
-  static const int upper_half[NUM_BANKS] = {0, 2, 3, 1};
+  static const int lower_half[PLAN_BANKS] = {4, 6, 7, 5};
+  static const int upper_half[PLAN_BANKS] = {0, 2, 3, 1};
   return from < NUM_PORTS / 2 ? lower_half[first_bank] : upper_half[first_bank];
 }
 
@@ -142,7 +144,7 @@ std::vector<std::vector<int>> long_destinations(int total) {
 }
 
 void test_bank_admission(Bench &bench) {
-  if (NUM_PORTS != 8) bench.fatal("bank admission: the traffic plan needs the eight-port build");
+  if (NUM_BANKS != PLAN_BANKS) bench.fatal("bank admission: the traffic plan needs the eight-port build");
   start(bench);
   BufferModel buffer(NUM_PORTS);
   bench.model.buffer = &buffer;
@@ -174,7 +176,7 @@ void test_bank_admission(Bench &bench) {
   // leaves bank 0 with twice what banks 1 and 3 hold and bank 2 with none; long frames then fill every bank
   // evenly until bank 0 reaches its limit, with the pool far from its own and bank 0 still holding free cells
   const uint32_t skewed_frames = static_cast<uint32_t>(IMBALANCE_ROUNDS * NUM_PORTS / 2);
-  const uint32_t skewed_banks[NUM_BANKS] = {skewed_frames, skewed_frames / 2, 0, skewed_frames / 2};
+  const uint32_t skewed_banks[PLAN_BANKS] = {skewed_frames, skewed_frames / 2, 0, skewed_frames / 2};
   const uint32_t limit = buffer.bank_limit(RESET_HEADROOM);
   const int per_bank = LONG_CELLS / NUM_BANKS;
   const int admitted = static_cast<int>((limit - skewed_banks[0]) / per_bank);
