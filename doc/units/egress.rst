@@ -104,7 +104,7 @@ The runner applies each entry's operation in the cycle the entry takes effect: S
 Timing
 ======
 
-The time compare is a sign test of a countdown register. The close time is registered from the least of three countdowns, and eligibility compares it with the registered head duration. The start permit compares a duration computed from the registered sop beat's length with the registered close time of its class. The start engine does one add and two subtractions of 33 bits a cycle, and the install pass one 32-bit add a class a cycle. ``make synth`` times them with the default build. The close times that a list start or an entry change loads are kept ready in registers, so the longest path runs from ``swap_step`` through the start selection and the two minimum compares into the close register. It is 21.5 ps short in the layout estimate of the last run (Known issues, Clock at the slow corner). ``step_ns_next`` comes from the time base's next values without a register and reaches the close time registers with 2.5 ps to spare.
+The time compare is a sign test of a countdown register. The close time is registered from the least of three countdowns, and eligibility compares it with the registered head duration. The start permit compares a duration computed from the registered sop beat's length with the registered close time of its class. The start engine does one add and two subtractions of 33 bits a cycle, and the install pass one 32-bit add a class a cycle. ``make synth`` times them with the default build. The close times that a list start or an entry change loads are kept ready in registers, so the longest paths run from the list's state through the start selection or the entry prefetch and the minimum compares into a close register. In the layout estimate of the last run the path from ``oper_bank`` into ``entry_close_step`` is 12 ps short and ``oper_cycle_time`` 6 ps short (Known issues, Clock at the slow corner). ``step_ns_next`` comes from the time base's next values without a register.
 
 Readers
 =======
