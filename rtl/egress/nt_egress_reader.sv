@@ -204,13 +204,14 @@ module nt_egress_reader
     return offset;
   endfunction
 
+  // words missing from a full last cell, from the stored length
+  function automatic logic [1:0] missing_words(input logic [4:0] length_low);
+    return ~2'((length_low - 5'd1) >> 3);
+  endfunction
+
   // read side control
   logic [FRAME_CELLS_W-1:0] hits_now;
   logic                     read_finish;
-  logic [              1:0] last_word;
-
-  // word of the last cell that holds the frame's last byte
-  assign last_word = 2'((load_desc.length[4:0] - 5'd1) >> 3);
 
   always_comb begin
     hits_now = '0;
@@ -271,8 +272,7 @@ module nt_egress_reader
       read_class <= load_class;
       read_cells <= load_desc.frame.cells;
       read_last_cell <= load_desc.frame.cells - 1'b1;
-      // words missing from a full last cell, from the stored length
-      read_last_short <= ~last_word;
+      read_last_short <= missing_words(load_desc.length[4:0]);
       read_base <= alloc_seq;
       read_copies <= load_desc.copies;
       read_done_cells <= '0;
@@ -370,16 +370,14 @@ module nt_egress_reader
   // words missing from the last cell of the frame on the wire while the reads are for the next one
   // The next frame's words ahead are counted from the ring cells, so they are shortened by this
   // amount to give the true words ahead after a short last cell.
-  logic [1:0] head_last_word;
   logic [1:0] next_ahead_short;
   logic       ahead_shortened;
-
-  assign head_last_word = 2'((frame_entry[0].desc.length[4:0] - 5'd1) >> 3);
 
   always_comb begin
     next_ahead_short = ahead_short;
     if (load) begin
-      next_ahead_short = (frame_count == 2'd1 && !frame_done) ? ~head_last_word : 2'd0;
+      next_ahead_short = (frame_count == 2'd1 && !frame_done)
+          ? missing_words(frame_entry[0].desc.length[4:0]) : 2'd0;
     end else if (frame_done) begin
       next_ahead_short = 2'd0;
     end
@@ -401,6 +399,7 @@ module nt_egress_reader
   // ahead are registered the same way, a shortened count taking the sums less one cell, which are
   // formed beside them (a + ~b is a - b - 1).
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_distance
+    logic [SEQ_W-1:0] load_position;
     logic [SEQ_W-1:0] load_distance;
     logic [SEQ_W-1:0] kept_distance;
     logic [SEQ_W-1:0] granted_distance;
@@ -410,14 +409,13 @@ module nt_egress_reader
     logic [      2:0] next_cells;
     logic [      2:0] next_less;
 
-    assign load_distance = alloc_seq + SEQ_W'(bank_offset(
+    assign load_position = alloc_seq + SEQ_W'(bank_offset(
         NB_W'(b), load_desc.frame.first_bank[NB_W-1:0]
-    )) - next_oldest;
+    ));
+    assign load_distance = load_position - next_oldest;
     assign kept_distance = read_distance[b] - released;
     assign granted_distance = kept_distance + SEQ_W'(NUM_BANKS);
-    assign load_less = 3'(alloc_seq + SEQ_W'(bank_offset(
-        NB_W'(b), load_desc.frame.first_bank[NB_W-1:0]
-    )) + ~next_oldest);
+    assign load_less = 3'(load_position + ~next_oldest);
     assign kept_less = 3'(read_distance[b] + ~released);
     assign granted_less = kept_less + 3'(NUM_BANKS);
 
