@@ -55,6 +55,12 @@ set_design_rules -same_polarity
 link_design $top
 read_sdc $sdc_file
 
+# A share of the period below one leaves every path that much slack in the estimate. The whole
+# design is built that way, because its estimate moves by tens of picoseconds between runs.
+if {[info exists ::env(SYNTH_AIM)]} {
+  set_layout_estimate -figures [list aim $::env(SYNTH_AIM)]
+}
+
 synthesize -effort medium -goal speed
 
 write_verilog $out_dir/$top.v

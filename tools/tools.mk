@@ -10,6 +10,8 @@ SIM2_VERILATE = tools/sim2_verilate
 #   $(call synth_run,OUT_DIR,SDC,TOP,NAME=VALUE..)   $(call synth_summary,OUT_DIR,PERIOD_PS)
 SYNTH_THREADS ?= $(shell nproc)
 synth_run = gatesyn tools/synth.tcl $(1) $(DESIGN_F) $(2) $(SYNTH_THREADS) $(3) $(4) >$(1)/synth.log 2>&1
+# the same for the whole design, aimed at 96% of the period (about 100 ps of slack on every path)
+synth_run_margin = SYNTH_AIM=0.96 $(synth_run)
 
 # the router, run by the OpenROAD flow scripts in place of openroad
 PNR_OPENROAD = $(shell command -v laypnr)
