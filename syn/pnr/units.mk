@@ -1,7 +1,7 @@
-# Units laid out one at a time: top module, parameters and core utilization in percent. Units that are
-# mostly RAM macros get a lower utilization, because the macros' pins sit close together on one edge
-# and need routing room in front of it, and the register file's 6,357 ports and the ingress's 17,937 need
-# the die's edge.
+# Units laid out one at a time: top module, parameters, core utilization in percent and, where set, the
+# hold repair margin in ps. Units that are mostly RAM macros get a lower utilization, because the macros'
+# pins sit close together on one edge and need routing room in front of it, and the register file's 6,357
+# ports and the ingress's 17,937 need the die's edge.
 PNR_UNITS = time port host ingress vlan fdb streamid filter meter frer buffer egress regs stats
 
 PNR_TOP_time = nt_time_base
@@ -45,8 +45,10 @@ PNR_PARAMS_frer = FRER_HISTORY=2
 PNR_UTIL_frer = 30
 
 PNR_TOP_buffer = nt_buffer
-PNR_PARAMS_buffer = NUM_PORTS=4
+PNR_PARAMS_buffer = NUM_PORTS=4 POOL_CELLS=4096
 PNR_UTIL_buffer = 40
+# as for the statistics, whose clock tree over 179 macros had 266 ps of skew
+PNR_HOLD_MARGIN_buffer = 30
 
 PNR_TOP_egress = nt_egress
 PNR_PARAMS_egress = NUM_PORTS=4 GCL_DEPTH=16
@@ -59,3 +61,6 @@ PNR_UTIL_regs = 10
 PNR_TOP_stats = nt_stats
 PNR_PARAMS_stats = NUM_PORTS=4 METER_COUNT=256
 PNR_UTIL_stats = 30
+# Hold is repaired to 30 ps, because the clock tree over 179 macros has 266 ps of skew and the routed
+# wires left a macro's read data 13 ps short of hold at WC after a repair to 0 ps.
+PNR_HOLD_MARGIN_stats = 30
