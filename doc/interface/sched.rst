@@ -94,7 +94,7 @@ A pending admin swap is placed again in the same cycle, by the rule of ``CONFIG_
 Registers
 ---------
 
-The registers of port p sit at ``0x8000 + 0x100 * p``. Offsets of unused ports and unlisted offsets answer with SLVERR.
+The registers of port p sit at ``0x8000 + 0x100 * p``. Offsets of unused ports and unlisted offsets answer with ``SLVERR``.
 
 .. list-table::
    :header-rows: 1
@@ -104,84 +104,84 @@ The registers of port p sit at ``0x8000 + 0x100 * p``. Offsets of unused ports a
      - Access
      - Reset
      - Fields
-   * - 0x00
+   * - ``0x00``
      - ``GATE_CTRL``
-     - rw
+     - RW
      - 0
      - 0 ``GATE_ENABLE``, 1 ``CONFIG_CHANGE`` (write 1, reads 0)
-   * - 0x04
+   * - ``0x04``
      - ``GATE_STATUS``
-     - ro, bit 10 w1c
-     - 0x0000_00FF
+     - RO, bit 10 W1C
+     - ``0xFF``
      - 7:0 oper gate states, 8 ``CONFIG_PENDING``, 9 ``RUNNING``, 10 ``ERROR``, 11 ``HOLD``, 23:16 oper entry index
-   * - 0x08
+   * - ``0x08``
      - ``ADMIN_BASE_NS``
-     - rw
+     - RW
      - 0
      - 29:0 base time nanoseconds
-   * - 0x0C
+   * - ``0x0C``
      - ``ADMIN_BASE_SEC_LO``
-     - rw
+     - RW
      - 0
      - base time seconds 31:0
-   * - 0x10
+   * - ``0x10``
      - ``ADMIN_BASE_SEC_HI``
-     - rw
+     - RW
      - 0
      - 15:0 base time seconds 47:32
-   * - 0x14
+   * - ``0x14``
      - ``ADMIN_CYCLE_TIME``
-     - rw
+     - RW
      - 0
      - 29:0 nanoseconds
-   * - 0x18
+   * - ``0x18``
      - ``ADMIN_CYCLE_EXT``
-     - rw
+     - RW
      - 0
      - 29:0 nanoseconds
-   * - 0x1C
+   * - ``0x1C``
      - ``ADMIN_LIST_LENGTH``
-     - rw
+     - RW
      - 0
      - 8:0 entries
-   * - 0x20
+   * - ``0x20``
      - ``GCL_INDEX``
-     - rw
+     - RW
      - 0
-     - 7:0 admin entry written next
-   * - 0x24
+     - 7:0 admin entry written next, below ``GCL_DEPTH``
+   * - ``0x24``
      - ``GCL_DATA0``
-     - rw
+     - RW
      - 0
      - 7:0 ``states``, 9:8 ``op``; a read returns those of admin entry ``GCL_INDEX``
-   * - 0x28
+   * - ``0x28``
      - ``GCL_DATA1``
-     - rw
-     - 0x0000_0020
+     - RW
+     - ``0x20``
      - 29:0 ``interval``; a write stores the last value written to ``GCL_DATA0`` and this value in admin entry ``GCL_INDEX`` and adds 1 to ``GCL_INDEX``; a read returns the interval of admin entry ``GCL_INDEX``
-   * - 0x2C
+   * - ``0x2C``
      - ``OPER_CYCLE_TIME``
-     - ro
+     - RO
      - 0
      - 29:0 nanoseconds
-   * - 0x40 + 4c
+   * - ``0x40 + 4c``
      - ``IDLE_SLOPE[c]``
-     - rw
+     - RW
      - 0
      - 22:0 idle slope in 2^-16 bit a cycle, 31 ``CBS_ENABLE``
-   * - 0x60 + 4c
+   * - ``0x60 + 4c``
      - ``HI_CREDIT[c]``
-     - rw
-     - 0x0000_FFFF
+     - RW
+     - ``0xFFFF``
      - 23:0 bits
-   * - 0x80 + 4c
+   * - ``0x80 + 4c``
      - ``LO_CREDIT[c]``
-     - rw
-     - 0x0000_FFFF
+     - RW
+     - ``0xFFFF``
      - 23:0 bits
-   * - 0xA0 + 4c
+   * - ``0xA0 + 4c``
      - ``CREDIT[c]``
-     - ro
+     - RO
      - 0
      - 31:0 credit in whole bits, two's complement, rounded toward minus infinity
 

@@ -22,9 +22,12 @@ The egress block (``nt_egress``) holds the transmit queues of every destination,
    * - ``nt_gate_list``
      - one a network port
      - admin and oper gate control lists, install pass, swap, close times, hold
+   * - ``nt_gate_admin``
+     - one a gate list
+     - admin list RAM, its clear after reset, the read window and the install pass's reads
    * - ``nt_gate_start``
-     - one a network port
-     - swap time of a list from its base time, bit-serial remainder
+     - two a network port
+     - time of a swap, or of a replacement after a time change, from the list's base time, bit-serial remainder
    * - ``nt_sched_cbs``
      - one a network port
      - credit of every class
@@ -36,10 +39,19 @@ The egress block (``nt_egress``) holds the transmit queues of every destination,
      - scheduler registers of every port
    * - ``nt_egress_reader``
      - one a channel
-     - bank read requests and their urgency keys, cell ring, start threshold, credit
+     - bank read requests and their urgency keys, cell ring, start threshold, credit, frame return
+   * - ``nt_egress_defer``
+     - one a channel
+     - FIFO of cells read before their frame started, counted once it has
    * - ``nt_egress_edit``
      - one a channel
      - VLAN push, pop and rewrite, beat sequencing, stream output register
+   * - ``nt_egress_rtag``
+     - one a network channel
+     - R-TAG insert, rewrite and strip behind the editor
+   * - ``nt_egress_remark_regs``
+     - one
+     - color remark registers of every network port
    * - ``nt_egress_bank_arb``
      - one a bank
      - urgency arbitration of the bank's read port, shared reads
@@ -52,7 +64,11 @@ Queues
 
 A queue stores descriptors (``desc_t``) in a RAM of 2,048 entries and the link of each descriptor in a second RAM of the same depth. The eight class lists are linked lists through the link RAM, with the head, the tail and the count of every class in flops. An enqueue writes the descriptor at a free index and, when the class is not empty, writes that index into the link entry of the old tail. Every destination named in the enqueue mask takes its copy in the same cycle, so the block takes one enqueue a cycle on every port at once.
 
-A pop reads the descriptor and its link at the class head in the same cycle. The descriptor reaches the scheduler one cycle later, and the pop takes effect in that cycle if the scheduler commits it (section Scheduling). The link then becomes the new head, so a class cannot be popped in the cycle its pop takes effect. An enqueue to a class of one frame in the cycle of its pop writes the link entry that the pop reads, and the read returns the old entry, so the new index is kept aside and becomes the head. The popped index returns to the free list one cycle after the pop takes effect.
+A pop reads the descriptor and its link at the class head in the same cycle. The descriptor reaches the scheduler one cycle later, and the pop takes effect in that cycle if the scheduler commits it (section Scheduling). The link then becomes the new head, so a class cannot be popped in the cycle its pop takes effect. An enqueue to a class of one frame in the cycle of its pop writes the link entry that the pop reads, and the read returns the old entry, so the new index is kept aside and becomes the head.
+
+A popped frame keeps its descriptor index until its MAC takes its sop beat, because until then it can come back (section Start permit). The reader passes the index back when the frame starts, and the queue returns it to the free list two cycles later, after a discard's index and the express reader's if they fall in the same cycle. A discarded frame's index returns one cycle after its pop takes effect. The tail of a class writes its link on the next enqueue of the class for as long as its index is held (``tail_live``), whether it is still queued or already popped, so every held frame of a class links to the frame enqueued after it.
+
+A frame that comes back is written into its class head, with its guard duration formed again from its length, and the class count rises by one. Its link still names the frame that was the head, or the frame enqueued after it when the class had emptied, so the class keeps its enqueue order. A reader gives back at most two frames, the older first, and when both are of one class the older becomes the head and links to the younger. The return takes effect in a cycle with no pop in flight, and the scheduler picks nothing from the cycle the reader withdraws until the cycle of the return, so every pop reads the restored heads.
 
 The free list needs no RAM initialization. A counter hands out indices 0 to 2,047 once each, and afterwards indices come from a FIFO of freed indices in a 2,048-entry RAM. A two-entry stash in flops sits in front of the FIFO so that an index can be handed out in every cycle: a freed index goes straight to the stash while the RAM part is empty, and the stash is refilled from the RAM one read ahead. ``desc_avail[q]`` is high while the free count is four or more. The count is exact in every cycle, and the pipeline's enqueues still in flight when it falls fit in the remaining three.
 
@@ -61,11 +77,13 @@ Scheduling
 
 The scheduler of a network port serves two readers. The express reader takes the highest eligible class whose bit in ``PREEMPT_CLASSES`` is clear and the preemptable reader the highest whose bit is set. A class is eligible when it is non-empty, its gate is open, its head frame fits before the class's close time and, when it is shaped, its credit is zero or more. During a link fault every non-empty class is eligible, so the discard walk never waits for a gate. The host has only the express reader, which serves all eight classes. Class 7 is served first. A queue has one descriptor read port, so at most one reader of a destination is served a cycle, the express reader first.
 
-A reader asks for its next frame once the frame it is sending has been read whole and has at most four cells left to send, which for a frame of four cells or fewer is its sop, and at once when it holds no frame. A frame counts as read whole once its last read is granted and no response is due after the cycle in which the next descriptor would land. The four-cell point is where a ring of five cells would have read the frame whole, so reading further ahead does not move the choice earlier. The frame is therefore chosen while the frame before it still streams, and back-to-back frames leave with no gap of the block's own.
+A reader asks for its next frame from the cycle after the last read of the frame it is sending is granted, once that frame has at most four cells left to send, which for a frame of four cells or fewer is its sop, and at once when it holds no frame. The frame's last responses can land after the next descriptor, because every read carries its own ring slot and discard flag to its response. The four-cell point is where a ring of five cells would have read the frame whole, so reading further ahead does not move the choice earlier. The frame is therefore chosen while the frame before it still streams, and back-to-back frames leave with no gap of the block's own.
 
 A pick takes effect only in a cycle in which the frame ahead has started, that is in which its MAC takes the sop beat or has taken it before (``head_started``), so a reader never holds two frames that have not started. A short frame's sop beat is offered before its start, and the reader asks while it waits. The queue reads the head of the class picked in that cycle, and the pick takes effect in the next cycle (``pop_commit``) only when the MAC took the sop beat in the pick cycle (``take_pick``). Otherwise it lapses, the queue is left as it was, and the reader asks again. The pick is thus made in the cycle of the MAC's start, as a pick on the start itself would be, without the MAC's ready on the path into the queue's read address. The R-TAG stage takes the sop beat of a frame marked for strip a cycle before the MAC does, and such a frame counts as started from there, because a pick a cycle later left 16-byte gaps between 64-byte frames at line rate. Its MAC can still hold it after that, so a frame behind a short frame marked for strip can be picked before that frame starts. A frame enqueued after the pick waits for the frame taken, so a higher class can be passed by one frame of a lower class that has not started. A higher class that is waiting when the MAC takes the previous sop beat is never passed.
 
-With ``TX_ENABLE`` clear the scheduler starts nothing, frames already handed over are sent, and the queues fill until admission refuses. While ``link_fault[q]`` is high, every frame popped for port q is marked for discard. The reader walks its cells with ordinary bank reads and drops the data, frees its cells, sends its credit and puts no beat on the stream. Each discard pulses ``DROP_LINK`` of port q through ``cnt_ev`` in the cycle its descriptor reaches the reader, at most one a port a cycle. The discard walk also needs ``TX_ENABLE``.
+While a reader withdraws its frames or they wait to go back, the scheduler of that destination picks nothing, and a pick made in the cycle before the withdrawal lapses (section Start permit). A class is picked for one reader only while the other reader holds no frame of it. This matters only after a change of ``PREEMPT_CLASSES``, and it keeps a frame handed back from linking to a frame that the other reader has already sent.
+
+With ``TX_ENABLE`` clear the scheduler starts nothing, frames already handed over are sent, and the queues fill until admission refuses. While ``link_fault[q]`` is high, every frame popped for port q is marked for discard. The reader walks its cells with ordinary bank reads and drops the data, frees its cells, sends its credit and puts no beat on the stream. Each discard pulses ``DROP_LINK`` of port q through ``cnt_ev`` in the cycle its descriptor reaches the reader, at most one a port a cycle. The discard walk also needs ``TX_ENABLE``. A reader takes a discard only while every frame it holds is on the wire, because a frame that has not started can still go back to its queue, and its link would then lead to the discarded frame's freed descriptor. A reader that holds an unstarted frame when the fault begins therefore keeps it, and takes no discard until the link returns and the frame starts or goes back.
 
 Gate control lists
 ==================
@@ -76,19 +94,25 @@ The admin RAM is cleared after reset, one entry a cycle, to all gates closed, op
 
 The schedule is followed by countdowns rather than by compares with the PTP time. ``entry_step``, ``cycle_step`` and ``swap_step`` hold the nanoseconds from the next cycle's time to the end of the entry, the end of the cycle and the swap, which is the time left at the current cycle less its ``step_ns``. The new values are reduced by ``step_ns_next`` of the time interface, the step of the next cycle, as they are registered, so the test for a change in the next cycle is a sign test of a register. The run, cycle and swap close times are kept in the same form. A countdown that passes zero is reloaded with the overshoot plus the next interval, so no rounding builds up and each change lands in the first cycle whose time reaches it. Entries last at least 32 ns (12 cycles), and the entry after the current one is prefetched with its runs in the cycle after the current one starts. The bank's answer is registered as it arrives, and the close of every class that opens with the fetched entry is formed from those registers in the cycle after, 3 cycles after the entry start. Entry 0 of the oper list is cached with its first and cycle runs for the cycle restart.
 
-A ``CONFIG_CHANGE`` starts two jobs. The install pass reads the admin entries from the last to the first, one a cycle, and writes each entry and its runs, formed from the entry and the runs after it (a run that reaches the list end is infinite, and the cycle close covers it). The head of the new list (entry 0 with its first and cycle runs) is formed from registers in the cycle after entry 0 is read. ``nt_gate_start`` places the swap. It takes the time of the cycle after the acknowledge plus 2,048 ns, subtracts the base time, and when the base time lies ahead uses the difference directly (two seconds or more ahead, it looks again). Otherwise it forms the remainder of the difference by the cycle time bit-serially: 10^9 mod the cycle time over 30 steps, the seconds over 48 steps with that weight, the nanoseconds over 30 steps, each step a doubling, an add and at most two subtractions. It finishes in 112 cycles, less than the 2,048 ns lead less a 1,500-byte frame, so the swap time it gives is always ahead. The swap is armed once both jobs are done.
+A ``CONFIG_CHANGE`` starts two jobs. The install pass reads the admin entries from the last to the first, one a cycle, and writes each entry and its runs, formed from the entry and the runs after it (a run that reaches the list end is infinite, and the cycle close covers it). The runs are registered before the bank write, so each entry is written in the cycle after it is read, and the head of the new list (entry 0 with its first and cycle runs) is formed from registers in that same cycle for entry 0. ``nt_gate_start`` places the swap. It takes the time of the cycle after the acknowledge plus 2,048 ns, subtracts the base time, and when the base time lies ahead uses the difference directly (two seconds or more ahead, it looks again). Otherwise it forms the remainder of the difference by the cycle time bit-serially: 10^9 mod the cycle time over 30 steps, the seconds over 48 steps with that weight, the nanoseconds over 30 steps, each step a doubling, an add and at most two subtractions, then adds the two remainders and reduces the sum in two more cycles. It finishes in 114 cycles, less than the 2,048 ns lead less a 1,500-byte frame, so the swap time it gives is always ahead. The swap is armed once both jobs are done.
 
 Guard bands
 ===========
 
 Each class has four close times kept as countdowns: the run close, loaded when the class opens at an entry start or a cycle start, the cycle close (next cycle start plus the class's open run from entry 0), the swap close (swap time plus the open run from the new list's entry 0) and the replacement close (replacement time plus the open run from the oper list's entry 0). The registered close time of the class is the least of the four, formed as the least of two pairs. Every value that a list start or an entry change loads into them is kept ready in a countdown of its own, so the close time is selected from registers with no add in front of the compares. The swap and the next cycle start each keep the first close of the list and the close one cycle later, and the run close of every class that opens with the prefetched entry is formed in the cycle after its runs arrive. The head frame's guard duration, ``ceil((length + 22) * 82 / 256)`` ns, is computed at enqueue and kept in the queue: the link RAM carries the successor's duration, so the new head's duration is known in the cycle the head moves. Eligibility is then one compare of two registered values, which keeps the time compare out of the selection path.
 
-Review case R1 follows from the swap close. With class 3 open in every entry of the running list its run and cycle closes are infinite, but once the swap at T is armed the swap close is T, because class 3 is closed in the new list's entry 0, and a 1,500-byte frame (488 ns) at T - 200 ns fails the compare. While the swap time is being placed the swap close is infinite, which is safe because the swap is at least 2,048 ns away and a placement takes at most 260 cycles including the install pass of 256 entries.
+Review case R1 follows from the swap close. With class 3 open in every entry of the running list its run and cycle closes are infinite, but once the swap at T is armed the swap close is T, because class 3 is closed in the new list's entry 0, and a 1,500-byte frame (488 ns) at T - 200 ns fails the compare. While the swap time is being placed the swap close is infinite, which is safe because the swap is at least 2,048 ns away and a placement takes at most 260 cycles including the install pass of 256 entries. Each ``GCL_INDEX`` write to the port meanwhile delays the pass by a cycle, so with such a write in every other cycle the placement takes at most 388 cycles (993 ns).
 
 Start permit
 ============
 
-A frame selected early can wait for the port's other MAC (review case S3). The block therefore repeats the test on the sop beat it offers. ``nt_sched_track`` follows the class of every frame handed to a reader until its eop beat, and the permit ``start_ok`` of each channel is the offered class's gate state and the compare of ``ceil((M + 12) * 82 / 256)`` with the close time, M being the length in the sop beat's ``meta``. The MAC starts a frame only while the permit is high, and the frame keeps its first word until then. Its descriptor and cells stay with the reader, so nothing is lost, but the frame blocks its MAC's later frames until its class opens again with room for it. In the S3 case (class 0 closing at cycle 300, its frame prefetched at cycle 0, express traffic on the line until cycle 250) the frame's 484 ns no longer fit at cycle 250 and it waits for the next window.
+A frame selected early can wait for the port's other MAC (review case S3) or for the frame ahead of it on its own MAC. The block therefore repeats the test on the sop beat it offers. ``nt_sched_track`` follows the class of every frame handed to a reader until its eop beat, and the permit ``start_ok`` of each channel is the offered class's gate state and the compare of ``ceil((M + 12) * 82 / 256)`` with the close time, M being the length in the sop beat's ``meta``. The MAC starts a frame only while the permit is high.
+
+A frame whose sop beat is offered with the permit low and not taken goes back to its queue, with the frame picked behind it if there is one. The failure is registered without the MAC's ready (``withdraw_request``), and in the next cycle the permit of the channel is held low so that the MAC cannot take the beat. A MAC that took the beat in the cycle of the failure has started the frame, and that cancels the request. At the end of that cycle the editor and the R-TAG stage drop the frame's beats and state, the reader empties its frame list and its ring, rolls its allocation back to the oldest ring cell, stops the read side unless it walks a discard, and marks the reads still in flight as stale, so their responses are dropped. A pick made in the cycle of the failure lapses. From the next cycle the reader offers its one or two frames (class, index and length) to the queue, which writes them back into their class heads in a cycle with no pop in flight (section Queues). In that cycle ``nt_sched_track`` removes their entries, which were the newest, so the shaper sees the class busy until the frames are queued again. With the queue idle the return takes effect 2 cycles after the failure, the scheduler picks again in the cycle after, and the next frame's sop beat is valid 7 cycles later, as on an idle line. Both readers of a port can give frames back at once, and the express reader's go first.
+
+Nothing of a frame is counted before its start. A read counts toward its cell's copies only when its frame is the reader's head and its MAC has taken the sop beat (``read_counts``, from registers). The other reads of the frame are marked in their ring slots, and when the editor releases such a slot, which happens only after the start, the cell goes into the channel's ``nt_egress_defer`` FIFO and is counted later (section Multicast read counts). A frame that goes back releases no slot, so its cells stay allocated and its multicast counts unchanged, and when it is picked again every cell is read again. Its credit is sent when the frame has both started and been read whole, whichever comes last, and a discarded frame's credit when it has been read whole. A start credit that meets a discard's credit in one cycle waits one cycle.
+
+In the S3 case (class 0 closing at cycle 300, its frame prefetched at cycle 0, express traffic on the line until cycle 250) the frame's 484 ns no longer fit from about cycle 111, the frame goes back, the preemptable MAC takes the next open class, and the class 0 frame leaves first of its class in its next window.
 
 Time set and adjustment
 =======================
@@ -110,18 +134,18 @@ The runner applies each entry's operation in the cycle the entry takes effect: S
 Timing
 ======
 
-The time compare is a sign test of a countdown register. The close time is registered from the least of three countdowns, and eligibility compares it with the registered head duration. The start permit compares a duration computed from the registered sop beat's length with the registered close time of its class. The start engine does one add and two subtractions of 33 bits a cycle, and the install pass one 32-bit add a class a cycle. ``make synth`` times them with the default build. The close times that a list start or an entry change loads are kept ready in registers, so the longest paths run from the list's state through the start selection or the entry prefetch and the minimum compares into a close register.
+The time compare is a sign test of a countdown register. The close time is registered from the least of three countdowns, and eligibility compares it with the registered head duration. The start permit compares a duration computed from the registered sop beat's length with the registered close time of its class. The frame return keeps the MAC's start decision out of the reader's logic: the permit's failure, the MAC's take of the sop beat and a bank grant each enter a register through a gate or two, and the withdrawal, the descriptor release, the returned heads and the deferred counts are formed from registers. The start engine does one add and two subtractions of 33 bits a cycle, and the install pass one 32-bit add a class a cycle. ``make synth`` times them with the default build. The close times that a list start or an entry change loads are kept ready in registers, so the longest paths run from the list's state through the start selection or the entry prefetch and the minimum compares into a close register.
 
-The layout estimate of the run before this arrangement put the latest path of the design from ``oper_bank`` through the bank select of the fetched runs, a 34-bit add and the step subtraction into ``entry_close_step``, 12 ps short, and ``oper_bank`` through the install pass's bank select and two adds into ``pend_head`` 24 ps over. Both selects are now off those paths: the fetched runs are registered after the bank select, and the install pass reads the admin RAM, which has no bank select, and forms the head from registers. Every close and countdown register also takes a single sum: a time selected from registers by the list's decisions, an addend selected the same way (the fetched run, the interval, the cycle time or the run of a list head) and ``step_ns_next`` subtracted, which synthesis can form as one carry-save row and one carry chain. The second close of a list start, which added the cycle time before the start selection and subtracted the step after it (21 ps of slack in that estimate), and the close of a swap when it is armed (30 ps) are built that way too. The swap and replacement closes enter the close minimum from their registers, so a close just placed counts from the next cycle, well before its start at least 2,048 ns ahead. The select of about 200 ps and one carry chain of about 1.1 ns leave the paths from ``oper_bank``, which is argued from the last estimate, not measured. ``step_ns_next`` comes from the time base's next values without a register (it reached a list at 1,275 ps in that estimate) and now enters each register's sum once.
+The fetched runs are registered after the bank select, and the install pass reads the admin RAM, which has no bank select, forms the head from registers and registers each entry's runs before the bank write, so no bank select or run sum meets a RAM's input. Every close and countdown register takes one sum of a time and an addend, each selected from registers by the list's decisions (the fetched run, the interval, the cycle time or the run of a list head). ``step_ns_next`` comes from the time base's next values without a register and arrives late in the cycle, so it stays out of that sum: the sum and the sum less 512 are formed side by side, the step is subtracted from the low nine bits alone, and their borrow selects the high bits (``sum_less_step`` in the scheduler package). The swap and replacement closes enter the close minimum from their registers, so a close just placed counts from the next cycle, well before its start at least 2,048 ns ahead. The start engine adds and reduces its two remainders in cycles of their own, and finds a base one second ahead by equality compares of the seconds. The figures of ``make synth`` are listed in the known issues (Clock margin at the slow corner).
 
 Readers
 =======
 
-Cell k of a frame lies in bank ``(first_bank + k) mod NUM_BANKS``. The descriptor holds the first cell of every bank, and the link returned with each read names the same bank's next cell of the frame. A reader keeps, for every bank, the cell number and address of its next cell there. When a frame is handed over, the first cell of every bank is requested at once. A bank is asked again once its previous read has returned, so each reader has at most one read in flight a bank and up to ``NUM_BANKS`` in all. The frame length gives the cell count and the last cell.
+Cell k of a frame lies in bank ``(first_bank + k) mod NUM_BANKS``. The descriptor holds the first cell of every bank, and the link returned with each read names the same bank's next cell of the frame. A reader keeps, for every bank, the cell number and address of its next cell there. When a frame is handed over, the first cell of every bank is requested at once. A bank is asked again in the cycle its previous read returns, for the cell named by the link of that response or, when the read names no further cell of its frame, for the next frame's first cell in that bank. The returning link reaches the arbitration only through the cell select, beside the key. Each reader therefore waits for at most one response a bank and up to ``NUM_BANKS`` in all. The frame length gives the cell count and the last cell.
 
 A reader holds its cells in a ring of eight 32-byte slots: the cell being sent and up to seven prefetched cells. A cell may be requested once it fits in the ring, counted from the cell being sent, whatever frame it belongs to, so the next frame's cells are fetched into the slots that the current frame frees. A slot is freed when the editor has taken the last word it needs from it. A read that serves a reader writes the response into the slot picked at grant time. Byte k of a cell is bits ``8k + 7`` to ``8k`` of the read data, so stream word w of a cell is bits ``64w + 63`` to ``64w``.
 
-The start threshold is the set of the frame's first cells, one a bank or the whole frame if that is shorter, that must be in the ring or granted before the reader raises sop. Only the first cell must be in the ring, because a granted read lands 4 cycles after its grant, before the editor needs the cell. The cell after a granted first cell in its bank is requested at most 3 cycles after sop, with at least 17 words ahead in the eight-port build and 9 in the four-port build. That is more than the 8 words of a cell whose bank's previous cell was served at its last cycle, a case the bound below already covers.
+The start threshold is the set of the frame's first cells, one a bank or the whole frame if that is shorter, that must be in the ring or granted before the reader raises sop. Only the first cell must be in the ring, because a granted read lands 4 cycles after its grant, before the editor needs the cell. The cell after a granted first cell in its bank is requested at most 2 cycles after sop, in the cycle that first cell returns, with at least 18 words ahead in the eight-port build and 10 in the four-port build. That is more than the 9 words of a cell whose bank's previous cell was served at its last cycle, a case the bound below already covers.
 
 .. list-table::
    :header-rows: 1
@@ -143,7 +167,7 @@ A larger threshold would break the sop latency bound, because any further cell n
 
 The MAC decides its earliest start 2 cycles after its last slot, so the sop of a frame that waits must be valid by then. The next frame's descriptor lands in the cycle after the frame is chosen, its first cells are requested in the next cycle into the slots that the head frame leaves free, and its sop needs only the first of them in the ring. With a ring of five and every first cell in the ring, the next frame's fourth cell could be requested only once the head frame's last cell was being sent, and a short last cell left the next sop up to 4 cycles late. How early the head frame's last read must be granted for the next sop to be on time is given in section Bank read arbitration, Transmit gap.
 
-The reader counts the responses of its frame. With the last one it pulses ``credit`` with the destination port, the class and the frame's cell count. The next frame's descriptor may land in that same cycle.
+The frame's reads end with its last response, which comes 3 cycles after its last grant, so the reader times that end from the grant and keeps the frame's class and cell count from it. It pulses ``credit`` with the destination port, the class and the frame's cell count once the frame has been read whole and its MAC has taken the sop beat, whichever comes last (section Start permit). The next frame's descriptor may land before the last response.
 
 Bank read arbitration
 =====================
@@ -157,18 +181,18 @@ Each bank has one arbiter with one read a cycle. A reader's request for a bank c
      - Key order
    * - the first cell in the bank of a fresh frame on an idle line, before its sop
      - first, the longest waiting first
-   * - a cell at most four cells past the cell being sent, its MAC taking beats (for the first cells of the next frame, the frame's first cell)
+   * - a cell at most four cells past the cell being sent, five for a frame's last cell, its MAC taking beats (for the first cells of the next frame, the frame's first cell)
      - next, lowest rank first, express before preemptable at equal rank
    * - any other cell (deeper in the ring, the next frame, a frame not yet started, a frame its MAC holds)
      - next, in the same order, the next frame's words counted from the cell being sent
    * - a cell of a frame being discarded
      - last
 
-The key is 8 bits: a bit that is set for the last two rows, a bit that is clear only in the first row, the rank and a bit that is set for a preemptable reader. The rank is the words ahead, with two exceptions. The first cell of a frame in each bank is ranked, and made urgent, by the words ahead of the frame's first cell, because the sop waits for all of them (the start threshold). The last cell of a frame is ranked by its words ahead less the words its cell lacks to be full (``4 - n`` for a last cell of n words, never below zero). The reasons are given in section Transmit gap. A first-rank key holds only the one's complement of a 2-bit age since the frame was handed over, so it lies below every other key and the oldest first-rank request has the smallest.
+The key is 8 bits: a bit that is set for the last two rows, a bit that is clear only in the first row, the rank and a bit that is set for a preemptable reader. The rank is the words ahead, with two exceptions. The first cell of a frame in each bank is ranked, and made urgent, by the words ahead of the frame's first cell, because the sop waits for all of them (the start threshold), and for the frame behind the head by one word fewer, never below zero. The last cell of a frame is ranked by its words ahead less the words its cell lacks to be full (``4 - n`` for a last cell of n words, never below zero). The reasons are given in section Transmit gap. A first-rank key holds only the one's complement of a 2-bit age since the frame was handed over, so it lies below every other key and the oldest first-rank request has the smallest.
 
 A line is a network port's two MACs, or the host. It is idle once neither of its readers has held a frame in its editor for 16 cycles (``IDLE_CYCLES``). A frame is fresh when it was enqueued to an empty queue and its reader takes it two cycles later, which an idle reader always does. The block takes one enqueue a cycle, so the first-rank requests of different cells reach a bank at most one a cycle, and the copies of a multicast frame name the same cells, so one read serves them all. A frame that waited in its queue, for its gate or for ``TX_ENABLE``, is never fresh, so a burst of such frames starting together cannot hold back a fresh one.
 
-The words ahead of a cell are the frame's words still to be sent before the cell's first word. For readers that send one word a cycle this is the time left before the cell is needed, so the order is earliest deadline first. The editor of a frame whose tag is popped takes the low half of the next stored word with each beat from beat 1 on, so while such a frame is on the wire every words-ahead count of the reader, for its own cells and for the next frame's, is one less (``pop_demand``). A request is urgent from the cycle its reader loads the sop beat, and it stops being urgent in any cycle after one in which the MAC held a loaded beat inside the frame. Every reader whose request names the winner's cell in that cycle is served by the same read. The grant is registered, the bank sees the read in the next cycle and the response two cycles later, and the editor can load the cell's first word in the cycle after that, 4 cycles after the grant, so a read granted with 4 or more words ahead is in time.
+The words ahead of a cell are the frame's words still to be sent before the cell's first word. For readers that send one word a cycle this is the time left before the cell is needed, so the order is earliest deadline first. The editor of a frame whose tag is popped takes the low half of the next stored word with each beat from beat 1 on, so it needs each cell one beat before the cell's first word. Every words-ahead count of such a frame's own cells, from its sop load and before it, and of the next frame's cells while it is on the wire, is therefore one less (``pop_demand``). A request is urgent from the cycle its reader loads the sop beat, or from the cycle before when the first cell's response completes the start threshold in that cycle, and it stops being urgent in any cycle after one in which the MAC held a loaded beat inside the frame. Every reader whose request names the winner's cell in that cycle is served by the same read. The grant is registered, the bank sees the read in the next cycle and the response two cycles later, and the editor can load the cell's first word in the cycle after that, 4 cycles after the grant, so a read granted with 4 or more words ahead is in time.
 
 The distance of each bank's next cell from the oldest cell of the ring is kept in a register (``read_distance``) that is loaded from the next cycle's values, with the grant only choosing between two sums. The key is therefore formed from registers by a 5-bit subtraction and the urgency terms, and the adders of the cell sequence are off the arbitration path. A second register (``start_distance``) keeps the distance of the frame's first cell in the same way. The words ahead of these cells, less the words that the last cell of the frame on the wire lacks when the reads are for the next frame (``ahead_short``), are registered beside them, so the key still starts with one 5-bit subtraction. Their behaviour is that of the sums they replace, and the bound checker asserts them equal in every cycle.
 
@@ -180,13 +204,15 @@ First-rank requests reach a bank at most one a cycle and are served oldest first
 Urgent wait
 -----------
 
-The worst wait of an urgent request R is bounded by counting the reads granted ahead of it, by line. The two MACs of a port take turns on the line, so at most ``NUM_PORTS + 1`` lines (9 or 5) hold a reader that sends, and a reader whose MAC holds it is not urgent. A reader has at most one request at a bank. Once served with 4 or more words ahead, as the bound below gives by induction, it can ask the same bank again only after the response has returned, 4 cycles later, and then for a cell ``NUM_BANKS`` places further on, with at least 16 words ahead in the eight-port build and 8 in the four-port build. Its rank is then at least 13 and 5, because only a frame's last cell is ranked up to 3 below its words ahead, and after its last cell a reader asks for no further cell of that frame.
+The worst wait of an urgent request R is bounded by counting the reads granted ahead of it, by line. The two MACs of a port take turns on the line, so at most ``NUM_PORTS + 1`` lines (9 or 5) hold a reader that sends, and a reader whose MAC holds it is not urgent. A reader has at most one request at a bank. Once served with 4 or more words ahead, as the bound below gives by induction, it can ask the same bank again in the cycle the response returns, 3 cycles later, and then for a cell ``NUM_BANKS`` places further on, with at least 17 words ahead in the eight-port build and 9 in the four-port build. Its rank is then at least 14 and 6, because only a frame's last cell is ranked up to 3 below its words ahead, and after its last cell a reader asks for no further cell of that frame.
 
-A line passes R with a first-rank read at most once. It cannot also have passed R while sending: a reader that is granted a read with 4 or more words ahead stays in its frame at least 5 more cycles, and the line must then be idle for 16 cycles, longer than R can wait. After the first-rank read the frame's next cell in that bank becomes urgent at sop, at least 4 cycles later, with 16 words ahead in the eight-port build, when R has at most 12 left, so in that build it does not pass R. In the four-port build it becomes urgent with 8 words ahead and counts as the line's second pass, like a sending reader's return. The first rank therefore changes no figure below, because the bound counts lines, and a line that is idle sends nothing.
+A line passes R with a first-rank read at most once. It cannot also have passed R while sending: a reader that is granted a read with 4 or more words ahead stays in its frame at least 5 more cycles, and the line must then be idle for 16 cycles, longer than R can wait. After the first-rank read the frame's next cell in that bank becomes urgent at the earliest in the cycle before its sop, at least 3 cycles later, with 16 words ahead in the eight-port build, when R has at most 13 left, so in that build it does not pass R. In the four-port build it becomes urgent with 8 words ahead and counts as the line's second pass, like a sending reader's return. The first rank therefore changes no figure below, because the bound counts lines, and a line that is idle sends nothing.
 
-In the eight-port build a request becomes urgent with a rank of at most 16, so after 4 cycles its rank is at most 12, below that of any line coming back. Every other line passes it at most once and the wait is at most 8 cycles.
+In the eight-port build a request other than a last cell becomes urgent with a rank of at most 16, so 3 cycles later its rank is at most 13, below that of any line coming back. Every other line passes it at most once and the wait is at most 8 cycles. A last cell of n words becomes urgent one cell sooner, with 19 words ahead and a rank of ``15 + n``, and a line first served in one of its first ``n - 1`` cycles can come back with a rank of 14 while its rank is still 14 or more, so it waits at most ``7 + n`` cycles.
 
-In the four-port build a request with 8 words ahead is granted within 4 cycles, before any line can come back. A request R with 15 words ahead and a shift of s (0 unless it is a last cell) is passed at most twice by each of the 4 other lines with cells that are not last, because a line's second return comes at least 8 cycles after R became urgent with a rank of 8 or more, when R's rank is at most 7. A line's last cell comes back with a rank of 5 or more and can pass R a third time, but only while R's rank is 5 or more, that is up to cycle ``10 - s`` after R became urgent. Such a line was first served in one of the first ``3 - s`` cycles, one line a cycle, so at most ``3 - s`` lines pass three times and R waits at most ``11 - s`` cycles. It is granted with at least ``4 + s`` words ahead and a rank of at least 4.
+In the four-port build a cell whose link comes with the response of the cell two places before it is asked for in the cycle that response arrives. The third cell of a frame starting from idle is therefore asked for, and urgent, from the cycle before the sop beat is loaded, when the first cell's response completes the start threshold, with 9 words ahead, counted as 8 until the sop. A cell whose bank's previous cell was served at its last cycle is asked for with 9 words ahead too. A request with 9 words ahead is granted within 5 cycles, before any line can come back with a lower rank, so five lines whose such requests meet at one bank in one cycle are served with one cycle to spare. A popped frame's third cell has 8 words ahead of the editor's need and is served in exactly its 5 cycles, the last grant leaving 4 words ahead of the need.
+
+A line's requests at one bank are for cells 8 words apart, so in the four-port build their deadlines lie 8 cycles apart, except that a last cell of n words is ranked ``4 - n`` words sooner and the next frame's first cell in the same bank is ranked 4 words after that. A request R that enters the ring with 15 words ahead can wait its 11 cycles for two requests of each of the 4 other lines with earlier deadlines, and up to three of a line that ends a frame on that bank with a short last cell, so that case has no margin.
 
 The slack of a request is set by its rank when it becomes urgent. For a last cell it is the slack of the transmit gap, because its words ahead exceed its rank by its shift:
 
@@ -204,58 +230,69 @@ The slack of a request is set by its rank when it becomes urgent. For a last cel
      - 11 cycles
      - 8 cycles
    * - eight ports
-     - the fifth cell, urgent at sop
-     - 16
+     - the fifth cell, urgent from the cycle before the sop
+     - 17
      - 12 cycles
      - 8 cycles
    * - four ports
      - a cell entering the ring in steady state
      - 15
      - 11 cycles
-     - 11 cycles
+     - 8 cycles, 11 or more at a frame boundary
    * - four ports
-     - the third cell, urgent at sop
+     - the third cell, urgent from the cycle before the sop
+     - 9
+     - 5 cycles
+     - 4 cycles
+   * - four ports
+     - the third cell of a popped frame, counted to the editor's need
      - 8
      - 4 cycles
      - 4 cycles
    * - four ports
      - a cell whose bank's previous cell was served at its last cycle
-     - 8
-     - 4 cycles
+     - 9
+     - 5 cycles
      - 4 cycles
    * - eight ports
      - a frame's last cell of n words, steady state
-     - 15
+     - 19
+     - ``11 + n`` cycles
      - ``7 + n`` cycles
-     - 8 cycles
    * - four ports
      - a frame's last cell of n words, steady state
-     - 15
-     - ``7 + n`` cycles
-     - ``7 + n`` cycles
+     - 19
+     - ``11 + n`` cycles
+     - ``11 + n`` cycles
    * - four ports
-     - the last cell of a three-cell frame, urgent at sop
-     - 8
-     - n cycles
+     - the last cell of a three-cell frame, urgent from the cycle before the sop
+     - 9
+     - ``1 + n`` cycles
      - 4 cycles
 
-The slack counts the cycles in which a grant still lets the editor load the cell's first word on time, less one, and for a last cell the cycles in which it is granted with a rank of 4 or more, less one. The eight-port last cell of one word has no margin, and the four-port last cell of a three-cell frame can miss its slack by up to ``4 - n`` cycles, which delays the next sop (section Transmit gap) but not the frame's own data, since its words ahead stay 4 or more. In the four-port build a cell needs the link of the cell two places before it, so a late cell can hand its lateness to the next cell of its bank. That cell then has 4 cycles of slack plus whatever the earlier cell had left, so the lateness never grows. The four-port cases have no margin: five lines whose urgent requests meet at one bank in one cycle are served in exactly the 5 cycles allowed, and a cell in steady state can wait its whole slack when three lines pass it a third time with their last cells. The bound checker asserts the result directly (``urgent_read_in_time``): an urgent read of the frame on the wire is never granted with fewer than 4 words ahead. The testbench also measures the worst wait of an urgent request and of a first-rank request (``make test-egress``, ``make test-egress_4p``).
+The slack counts the cycles in which a grant still lets the editor load the cell's first word on time, less one, and for a last cell the cycles in which it is granted with a rank of 4 or more, less one. The four-port last cell of a three-cell frame can miss its slack by up to ``3 - n`` cycles, which delays the next sop (section Transmit gap) but not the frame's own data, since its words ahead stay 4 or more. The four-port steady-state last cell is counted as the other four-port steady-state cells, with its words ahead one cell longer, and has no margin. In the four-port build a cell needs the link of the cell two places before it, so a late cell can hand its lateness to the next cell of its bank. That cell then has 5 cycles of slack plus whatever the earlier cell had left, so the lateness never grows. The bound checker asserts the result directly (``urgent_read_in_time``): an urgent read of the head frame is never granted with fewer than 4 words ahead of its editor's need. The testbench also measures the worst wait of an urgent request and of a first-rank request (``make test-egress``, ``make test-egress_4p``).
 
-The count of returns assumes that a reader's next cell in a bank lies ``NUM_BANKS`` places on. At a frame boundary the next frame's first cell in that bank can lie closer, so a line that ends one frame and starts the next can pass R once more with the next frame's first cell in that bank, which is ranked by the frame's first word. For the words ahead, the margin of 3 cycles in the eight-port build covers three such lines, and the four-port cases of 8 words are too short for a line to return. The four-port steady case and the rank of a last cell have no margin for them. This is argued, not proved.
+At a frame boundary the next frame's first cell in a bank can lie closer than ``NUM_BANKS`` places, and it is asked for as early as the cycle in which the last read of the frame before returns. A line that ends one frame and starts the next can therefore pass R once more with that cell, which is ranked by the frame's first word. For the words ahead, the margin of 3 cycles in the eight-port build covers three such lines, and that of 4 ranks covers four for an eight-port last cell. The four-port steady case has no margin for them, as above. This is argued, not proved.
 
 Transmit gap
 ------------
 
-The last read of a frame frees its reader for the next frame. When that read is granted in cycle g, its response arrives in g + 3, and the reader asks for its next frame in g + 2 so that the next descriptor lands no earlier than that response. The scheduler pops the frame in that cycle, the descriptor lands in g + 3, its first reads can be granted in g + 4, and its sop beat is valid in g + 9, as in section Latency. The sop waits for the first cell in the ring and for the first cell of every other bank to be granted, so all of these are ranked by the words ahead of the frame's first word. Ranked by their own words ahead, the later ones were not urgent behind a short frame and could hold the sop back by several cycles. While the MAC takes every beat of a frame that is not edited, it takes the eop beat in cycle g + W + n, W being the words ahead at the grant and n the words of the last cell. The next sop is therefore on time when W + n is at least 7 and the next frame's first reads are granted at once.
+The last read of a frame frees its reader for the next frame. When that read is granted in cycle g, the reader asks for its next frame in g + 1, the scheduler pops the frame in that cycle and the descriptor lands in g + 2. The first reads are requested in g + 3, in a bank whose last read of the frame before returns in that cycle as well, so the next frame's first cell can be granted in g + 3 and is in the ring in g + 7. The sop waits for the first cell in the ring and for the first cell of every other bank to be granted, so all of these are ranked by the words ahead of the frame's first word. Ranked by their own words ahead, the later ones were not urgent behind a short frame and could hold the sop back by several cycles.
 
-Ranked as if its cell were full, a last cell granted with a rank of 4 or more has W + n of at least 8, which leaves the next frame's first reads a cycle. A push ends the frame a word later in this count. A pop ends it a word sooner, because the editor takes half of the next stored word with each beat, and the words ahead of a popped frame are counted one less for that reason, so its last cell is ranked by its true end and keeps the same cycle. The reader checker asserts the reader's share of the rule (``next_frame_in_time``): a reader that holds only the frame on the wire asks for its next frame at least 4 cycles before the frame's eop beat is loaded, unless the MAC held the frame or a discard walk was loaded during it. Whether a queued frame is popped at once, and whether its first reads wait, is checked by the testbench's eop-to-sop measure.
+While the MAC takes every beat of a frame that is not edited, the editor loads the eop beat in cycle D = g + W + n - 1, W being the words ahead at the grant and n the words of the last cell, and the MAC takes it in D + 1. The editor loads the next sop beat no earlier than D + 1, when its output register frees, and the sop is then valid at the MAC in D + 2, 1 cycle after the eop. A frame whose R-TAG is stripped reaches the MAC a cycle later, because the R-TAG stage offers it with its next beat, so it meets the MAC's earliest start only when its sop beat is loaded in D + 1, and any other frame when it is loaded by D + 2.
 
-The rule rests on the rank bound of the last cell, which the table above gives in every case but its last row, and which passes at frame boundaries can lower. It also assumes that the next frame's first reads are ranked by their true deadline. Their words ahead are counted from the cell being sent, so the words that the last cell of the frame on the wire lacks (``4 - n``, the shift of that cell's own rank) are subtracted from every rank of the next frame. Without this they ranked up to 3 words late after a short last cell, and ``make test-egress_seed21`` offered a sop 3 cycles after the eop. In the four-port build the last cell of a three-cell frame (65 to 96 bytes) becomes urgent at sop with a rank of ``4 + n`` and can be passed by the 4 other lines, so the next sop can come up to ``3 - n`` cycles late.
+Ranked as if its cell were full, a last cell granted with a rank of 4 or more has W + n of at least 8, so D is at least g + 7 and the next frame's first cell is in the ring by D. The first reads of a stripped frame then have one cycle to spare and those of any other frame two. A push ends the frame a word later in this count. A pop ends it a word sooner, because the editor takes half of the next stored word with each beat, and the words ahead of a popped frame are counted one less for that reason, so its last cell is ranked by its true end and keeps the same cycles. The next frame's first reads are ranked by one word fewer than the words to its first word, so one granted with a rank of 4 or more is in the ring by D, a cycle before a stripped frame needs it. Behind a frame of up to four cells, whose reads are all granted before its sop, the pick comes in the cycle its MAC takes the sop beat, or the R-TAG stage for a frame marked for strip, and the first reads are asked for 2 cycles after the pick with 5 words to the frame's first word, so behind an 8-beat frame they can wait one cycle for a stripped frame, more when the MAC pads the frame before.
+
+The reader checker asserts the reader's share of the rule. The frame's last read is granted at least 7 cycles before its eop beat is loaded (``last_read_in_time``, counted whether or not the next frame has been handed over since), and a reader that holds only the frame on the wire asks for its next frame at least 6 cycles before that load (``next_frame_in_time``). Both leads are shorter by the beats that a frame of fewer than 8 beats lacks, because the MAC pads it, and neither applies when the MAC held the frame or a discard walk was loaded during it. In the four-port build the last cell of a three-cell frame (65 to 96 bytes) becomes urgent at sop with a rank of ``4 + n`` and can be passed by the 4 other lines, so the checker holds that frame to leads 2 cycles shorter, enough for a frame that keeps its R-TAG. Whether a queued frame is popped at once, and whether its first reads wait, is checked by the testbench's eop-to-sop measure.
+
+The rule rests on the rank bound of the last cell, which the table above gives for the steady state, and it assumes that the next frame's first reads are ranked by their true deadline. Their words ahead are counted from the cell being sent, so the words that the last cell of the frame on the wire lacks (``4 - n``, the shift of that cell's own rank) are subtracted from every rank of the next frame. Without this they ranked up to 3 words late after a short last cell, and ``make test-egress_seed21`` offered a sop 3 cycles after the eop. A last cell is urgent from 19 words ahead, one cell sooner than other cells, so in the eight-port build it keeps a margin of 4 ranks over its worst wait, which also covers lines that pass it at a frame boundary.
 
 Multicast read counts
 =====================
 
-A cell of a copy with ``copies`` equal to 1 is freed with its read response. For more copies, each bank has a count RAM of one 4-bit entry a cell (16,384 entries in the eight-port build, 32,768 in the four-port build) behind ``nt_ram_1r1w``. A read of such a cell reads the count in the cycle the bank sees the read, adds the number of readers the read served in the next cycle and writes the sum back, or zero when the sum equals ``copies``. That read frees the cell, and the free is pulsed with the read's response, so a cell is never freed before its data has left the bank. Two reads of one cell in consecutive cycles meet the RAM's old-data read, so the second takes the first one's sum from a forwarding register. A discarded copy's reads count like any others.
+A cell of a copy with ``copies`` equal to 1 is freed when that copy's read counts. For more copies, each bank has a count RAM of one 4-bit entry a cell (16,384 entries in the eight-port build, 32,768 in the four-port build) behind ``nt_ram_1r1w``. A counted read of such a cell reads the count in the cycle the bank sees the read, adds the number of counting readers the read served in the next cycle and writes the sum back, or zero when the sum equals ``copies``. That read frees the cell, and the free is pulsed with the read's response, so a cell is never freed before its data has left the bank. Two counts of one cell in consecutive cycles meet the RAM's old-data read, so the second takes the first one's sum from a forwarding register. A discarded copy's reads count like any others.
+
+A read counts only the readers whose frame had started at the grant (section Start permit). The cells that a frame read before its start reach the count through the channel's FIFO of 16 entries (``nt_egress_defer``), at most two a cycle as the editor releases them. Each bank takes one of them in a cycle whose bank read counts no reader and that follows no held bank cycle, the lowest channel first, so the count pipeline and the buffer's free port see at most one count a cycle, and the free port's slot after a held cycle stays free for a return. A frame's sop is loaded only while its channel's FIFO holds at most 8 entries, and a frame reads at most 8 cells before its start (the ring) and releases nothing else before the next sop, so the FIFO never overflows. Every cell is counted once for every copy, by a read or through the FIFO, so the counts and frees are those of a read-time count, and only a little later.
 
 After reset every count RAM is cleared, one entry a cycle. No bank read is granted until the clear ends, and ``clear_done`` rises after 16,384 cycles in the eight-port build and 32,768 in the four-port build, within the ``INIT_CYCLES`` figure of the interface reference.
 
@@ -295,7 +332,7 @@ The editor keeps one beat in its output register and loads the next beat in the 
 R-TAG stage
 ===========
 
-On every network channel ``nt_egress_rtag`` follows the editor. It inserts, rewrites or strips the R-TAG as the interface reference's section Frame replication and elimination states, from the insert and strip masks and the sequence number of the edit record. It looks for the R-TAG behind up to two tags, and behind a third when the editor pushed one, which it tells from the edit record as the editor does, so every R-TAG that the parser flagged is found whatever the tag edit. It adds no register to the stream, but a frame whose R-TAG is stripped leaves one cycle after the editor offers it, because each of its beats needs bytes of the next and the transparent clock stage takes the sop beat in the MAC's start cycle. The frame still meets the MAC's earliest start whenever the editor offers its sop within one cycle of the last slot of the frame before, which section Transmit gap leaves as the usual case, and the strip scenario checks every stripped frame against that start with no allowance, while the other scenarios allow a stripped frame one cycle more (Known issues, Line rate with R-TAG strip). The host channel has no R-TAG stage. No stage of the egress path marks a frame bad, since an underrun shows as ``valid`` low, so the egress stream's ``err`` is held low. The unit description Frame replication and elimination, section Transmit stage, gives the data path.
+On every network channel ``nt_egress_rtag`` follows the editor. It inserts, rewrites or strips the R-TAG as the interface reference's section Frame replication and elimination states, from the insert and strip masks and the sequence number of the edit record. It looks for the R-TAG behind up to two tags, and behind a third when the editor pushed one, which it tells from the edit record as the editor does, so every R-TAG that the parser flagged is found whatever the tag edit. It adds no register to the stream, but a frame whose R-TAG is stripped leaves one cycle after the editor offers it, because each of its beats needs bytes of the next and the transparent clock stage takes the sop beat in the MAC's start cycle. The frame still meets the MAC's earliest start when the editor loads its sop beat in the cycle the MAC takes the eop beat of the frame before, and the reader has the frame's first cell in the ring by then with a cycle to spare behind a last cell granted within its bound (section Transmit gap). Behind a frame of up to four cells, which is picked behind only at its start, the first reads have one cycle to spare, so the testbench allows a stripped frame there one cycle more outside the strip and third-cell scenarios (known issues, Transmit gap after a short last cell). The host channel has no R-TAG stage. No stage of the egress path marks a frame bad, since an underrun shows as ``valid`` low, so the egress stream's ``err`` is held low. The unit description Frame replication and elimination, section Transmit stage, gives the data path.
 
 Latency
 =======
@@ -333,7 +370,7 @@ Verification
 
 The testbench (``dv/unit/egress``) drives ``nt_egress`` with a behavioural buffer that keeps every frame in per-bank chains and answers each read exactly two cycles later, and with behavioural MACs. The two MACs of a port share the line with express first, every MAC takes a beat in each cycle of a frame and fails the test on an underrun, and the line idles two or more cycles after every eop. The reference in the testbench predicts every frame byte for byte with its edit and meta, the order in each class queue, strict priority, the credits of every port and class and the ``DROP_LINK`` count. The buffer model checks that every read names a cell in use and that every cell is freed exactly once, and it overwrites a freed cell at once and hands it to the next frame first, so a cell freed early corrupts a later read.
 
-For every frame that was queued for a reader before that reader's previous sop was offered, the testbench measures the cycles from the previous eop to the next sop beat. The sop must be valid at most 2 cycles after the MAC's last slot, which is the eop beat or, for a frame under 60 bytes, the last pad slot, because that is where the MAC decides its earliest start. Frames held by their MAC inside the frame and frames around a link fault are left out.
+For every frame that was queued for a reader before that reader's previous sop was offered, the testbench measures the cycles from the previous eop to the next sop beat. The sop must be valid at most 2 cycles after the MAC's last slot, which is the eop beat or, for a frame under 60 bytes, the last pad slot, because that is where the MAC decides its earliest start. Frames held by their MAC inside the frame and frames around a link fault are left out. Outside the strip and third-cell scenarios a stripped frame behind a frame of up to four cells is allowed one cycle more.
 
 .. list-table::
    :header-rows: 1
@@ -360,6 +397,12 @@ For every frame that was queued for a reader before that reader's previous sop w
      - every destination queues 279 frames, every length from 60 to 260 bytes and longer ones in steps of 23, with ``TX_ENABLE`` clear, then all lines start in the same cycle; again with 60-byte frames alternating with random lengths
    * - pop
      - the worst and aligned scenarios again with every frame's tag popped, so every urgent read is checked against the editor's earlier need
+   * - third cells (``make test-egress_third_4p``, ``make test-egress_third``)
+     - every line sends three-cell frames back to back, the n-th frame of every line with its first cell in bank n, so that the third cells, urgent from the cycle before the sop in the four-port build, meet at one bank and every next frame waits for such a last cell's grant; lines started together and 1 to 7 cycles apart, for last cells of 1 to 4 words, without and with a popped tag, with random R-TAG edits and then every R-TAG kept, reporting the fewest words ahead of the editor's need at an urgent third-cell grant and the fewest rank at a last-cell grant; both tests are known failures (known issues, Transmit gap after a short last cell)
+   * - boundary
+     - every line sends frames of 3 to 9 cells whose first cell lies in the bank of the last cell of the frame before and whose last cell holds one word, so a line asks the bank it was just served by again at every frame boundary; lines started together and 1 to 3 cycles apart
+   * - pop gap
+     - frames with a popped tag and a one-word last cell back to back on every line but the last, while the idle last port is sent a fresh frame whenever its line has been idle for 24 cycles, so that first-rank reads pass the first reads of the frames that follow a popped one
    * - tag stack
      - frames received with an S-tag, a C-tag and an R-TAG, and without the R-TAG, given a pushed C-tag on every port, then stripped, rewritten and inserted
    * - strip rate (``make test-egress_strip``, ``make test-egress_strip_4p``)
@@ -367,7 +410,7 @@ For every frame that was queued for a reader before that reader's previous sop w
    * - reset
      - reset in mid-traffic, the clear runs again, then traffic passes
 
-Results of ``make test-egress`` and ``make test-egress_4p`` at seed 1 under the default simulator, with the pick taking effect at the frame ahead's start and a popped frame's words counted from the editor's need. Under Verilator (``SIM=verilator``) both builds passed at seed 1 with the same figures before frames marked for R-TAG strip were counted as started at the R-TAG stage, and have not been run since. Seeds other than 1 have not been run on this design.
+Results of ``make test-egress`` and ``make test-egress_4p`` at seed 1, under the default simulator and under Verilator (``SIM=verilator``). Where the two differ, both figures are given. The four-port runs were made with no allowance for a stripped frame, before the allowance behind frames of up to four cells was put in, and the eight-port runs with it. Seeds other than 1 and 21 have not been run on this design.
 
 .. list-table::
    :header-rows: 1
@@ -399,19 +442,27 @@ Results of ``make test-egress`` and ``make test-egress_4p`` at seed 1 under the 
    * - worst wait of an urgent bank read request
      - within the slack of the table above
      - 8
-     - 4 (5 under Verilator)
-   * - eop to sop of a queued frame, from the MAC's last slot, stripped frames included with no allowance (a run without the allowance, before it was put back)
+     - 4
+   * - eop to sop of a queued frame, from the MAC's last slot, a stripped frame behind a frame of up to four cells allowed one cycle more
      - at most 2 cycles
-     - 2 (19,141 frames)
-     - 2 (14,385 frames)
+     - 2 (21,807 frames, 4,061 stripped, 1,637 of them allowed one cycle more); Verilator 2 (21,589 frames, 4,039 stripped, 1,644 allowed)
+     - 2 (15,961 frames, 2,564 stripped); Verilator 2 (15,910 frames, 2,660 stripped)
    * - eop to sop with every frame stripped (``make test-egress_strip``, ``make test-egress_strip_4p``)
      - at most 2 cycles
-     - 2 (1,560 frames)
-     - 2 (780 frames)
+     - 2 (1,560 frames); Verilator stopped on a stripped sop 3 cycles after the eop (known issues, Transmit gap after a short last cell)
+     - 2 (780 frames), also under Verilator
+   * - fewest words ahead of the editor's need at an urgent grant of a third cell, scenario pop, without and with the tag popped
+     - at least 4
+     - none urgent (a first cell of its bank)
+     - 8 and 7 (104 and 416 grants), also under Verilator
+   * - fewest rank at the grant of a last cell, scenarios boundary and pop gap
+     - 4 or more
+     - 12; Verilator 12
+     - 4, also under Verilator
 
 The enqueue-to-sop figure of 9 is that of a frame whose R-TAG is stripped, one cycle more than the 8 of the table in section Latency.
 
-The bound checkers (``rtl/check/nt_egress_*``) hold the concurrent assertions: per-class enqueue order at every pop that takes effect, no descriptor handed out or freed twice, an enqueue always finds a descriptor, one cell a bank a cycle with every served reader naming it, the most urgent request first, at most one read in flight per reader and bank, the distance and words registers equal to the sums they replace, the next frame's ranks shortened by the words the last cell of the frame on the wire lacks, an urgent read of the frame on the wire granted with at least 4 words ahead of the word its editor needs next, the ranks of the frame on the wire counting those same words, a pop taking effect only in the cycle after its read, a reader asking for its next frame at least 4 cycles before the eop beat of the frame on the wire is loaded, read counts never past ``copies`` and no read before the clear ends, and the stream rules (a beat held until taken, sop only outside a frame, ``keep`` full before eop and contiguous on it, no ``err``).
+The bound checkers (``rtl/check/nt_egress_*``) hold the concurrent assertions: per-class enqueue order at every pop that takes effect, a frame handed back being the last popped of its class and popped again first, its descriptor held from its pop to its start, no descriptor handed out or freed twice, no start losing its descriptor, a returned frame never meeting a pop, a frame withdrawn only before its start and never while the reader takes a frame, no read counted and no cell released to its count before its frame's start, every stale read answered, the deferred count FIFO never overflowing, at most two ring cells released a cycle, an enqueue always finds a descriptor, one cell a bank a cycle with every served reader naming it, the most urgent request first, at most one read in flight per reader and bank except in the cycle its response arrives, the distance and words registers equal to the sums they replace, the next frame's ranks shortened by the words the last cell of the frame on the wire lacks, an urgent read of the head frame granted with at least 4 words ahead of the beat in which its editor first needs the cell, the ranks of the head frame counting those same words, a pop taking effect only in the cycle after its read, a frame's last read granted at least 7 cycles and the next frame asked for at least 6 cycles before its eop beat is loaded (section Transmit gap), read counts never past ``copies`` and no read before the clear ends, and the stream rules (a beat held until taken, except a sop beat offered without its permit, which is held or withdrawn whole, sop only outside a frame, ``keep`` full before eop and contiguous on it, no ``err``).
 
 The scheduler testbench (``dv/unit/sched``) drives the four-port ``nt_egress`` with a buffer model that answers reads with correct links, MAC models that start a frame only with the permit (express first at frame boundaries, the preemptable MAC held while ``hold_request`` is asserted, no preemption), and a PTP time of 2.56 ns a cycle with the time base's fraction and requested sets and offsets. Its reference schedule is written from the interface reference: it predicts the swap time of every ``CONFIG_CHANGE``, the entry in effect at any time with cycle truncation and extension, the replacement after a time jump and the hold state. In every cycle the gate states of every port and ``hold_request`` are compared with it, and at every frame start the reference must show the class open for the frame's whole duration.
 
@@ -429,9 +480,9 @@ The scheduler testbench (``dv/unit/sched``) drives the four-port ``nt_egress`` w
    * - R1
      - class 3 open in every entry, a new list closes it for 1,000 ns at T, a 1,500-byte frame queued at T - 200 ns starts no earlier than T + 1,000 ns, with class 3 preemptable and again express
    * - S3
-     - preemptable class 0 closes 768 ns after its 1,500-byte frame is queued behind express frames that hold the line about 280 cycles, the frame is offered without a permit and waits for the next window
+     - preemptable class 0 closes 768 ns after its 1,500-byte frame is queued behind express frames that hold the line about 280 cycles, the frame is offered without a permit, goes back to its queue and leaves in the next window
    * - S3 return
-     - ``make test-sched_return`` only: the S3 case with three class 1 frames of the same MAC and a second class 0 frame queued behind the class 0 frame, then the same case without preemption behind a 1,500-byte frame of the same MAC; the class 1 frames must start before the class 0 frame, the first within 20 cycles of the later of the permit's fall and the end of the line's last frame, and the class 0 frame must leave first of its class in the next window (this design fails it, see Limitations)
+     - ``make test-sched_return`` only: the S3 case with three class 1 frames of the same MAC and a second class 0 frame queued behind the class 0 frame, then the same case without preemption behind a 1,500-byte frame of the same MAC; the class 1 frames must start before the class 0 frame, the first within 20 cycles of the later of the permit's fall and the end of the line's last frame, and the class 0 frame must leave first of its class in the next window
    * - S2
      - offsets of -37 s and +37 s under traffic on a running list
    * - S2 with a swap pending
@@ -449,7 +500,7 @@ The scheduler testbench (``dv/unit/sched``) drives the four-port ``nt_egress`` w
 
 The realized rate is the bits the class sent (8 a byte and 192 a frame) plus the change of its credit over the window, against the idle slope times the window. ``sched_gcl16`` and ``sched_gcl256`` run the same testbench with the smallest and largest list depth.
 
-Results at seed 1 in Verilator (``make test-sched SIM=verilator``). The same run under the default simulator (``make test-sched``) passes with the same frame and shaper figures and takes 87 s.
+Results at seed 1 in Verilator (``make test-sched SIM=verilator`` and ``make test-sched_return SIM=verilator``). The same runs under the default simulator (``make test-sched``, ``make test-sched_return``) pass with the same figures.
 
 .. list-table::
    :header-rows: 1
@@ -462,13 +513,22 @@ Results at seed 1 in Verilator (``make test-sched SIM=verilator``). The same run
      - 7
    * - gate states and hold against the reference
      - no difference
-     - 3,600,180 port-cycles, 1,417 changes, none differ
+     - 3,852,576 port-cycles, 1,762 changes, none differ
    * - frame starts into a closed gate
      - none
-     - 0 of 2,752
+     - 0 of 2,932
    * - S3 frame start after its gate closed
-     - at the next window (8,000 ns)
-     - 8,000 ns
+     - in the next window, which opens 8,000 ns after the close
+     - 8,018 ns
+   * - S3 return, first class 1 frame after the later of the permit's fall and the line's last frame, with and without preemption
+     - at most 20 cycles
+     - 4 and 4
+   * - S3 return, class 0 frame start after its gate closed
+     - first of its class in the next window
+     - 8,018 ns, ahead of the later class 0 frame
+   * - fill of a FIFO of cells read before their frame started
+     - at most 16
+     - 2
    * - realized rate at 20 bits a cycle
      - within 0.5%
      - 0.0000%
@@ -488,7 +548,7 @@ Results at seed 1 in Verilator (``make test-sched SIM=verilator``). The same run
 Limitations
 ===========
 
-The bank wait bounds above, for urgent and for first-rank reads, are arguments on the arbitration rules, checked by the worst-case and busy-bank scenarios in simulation and by the bound checker's in-time assertion. They are not formal proofs, and the four-port third-cell case has no margin. Only a fresh frame gets the first rank, so a frame enqueued within 16 cycles of its line's last frame, or one that waited in its queue, can wait behind other ports' urgent reads.
+The bank wait bounds above, for urgent and for first-rank reads, are arguments on the arbitration rules, checked by the worst-case and busy-bank scenarios in simulation and by the bound checker's in-time assertion. They are not formal proofs, and the four-port steady case and a popped frame's third cell have no margin. Only a fresh frame gets the first rank, so a frame enqueued within 16 cycles of its line's last frame, or one that waited in its queue, can wait behind other ports' urgent reads.
 
 A reader commits to its next frame while the current frame still streams, so a higher class that arrives in that window is sent one frame later. The interface reference, section Egress scheduling, states the exact rule.
 
@@ -496,16 +556,14 @@ A discard during a link fault also needs ``TX_ENABLE``. With both a fault and ``
 
 The bank arbitration path runs from a reader's registers through the urgency key, the arbitration tree and the cell compare back into the reader's grant registers. The distance register took the two adders of the cell sequence off it. ``make synth`` on the default build lists the block's latest path at a slack of 303 ps in the layout estimate, from the register bus into the scheduler registers, and lists no path through the arbitration. Registering the whole key was tried earlier and made 7 of 18,121 queued frames in the eight-port build offer their sop 3 cycles after the MAC's last slot, so it was not adopted.
 
-The eop-to-sop bound follows from the rank of a frame's last cell (section Transmit gap) except for the last cell of a three-cell frame in the four-port build and for passes at frame boundaries, and the next frame's first reads have a margin of one cycle, also after a frame whose tag is popped because its ranks count the editor's need. Behind a frame of up to four cells the pick comes in the cycle its MAC takes the sop beat, which leaves the next sop 2 cycles to spare behind an 8-beat frame, and a frame marked for R-TAG strip counts from the cycle the R-TAG stage takes its sop beat. A first-rank read or an urgent read of another line with a lower rank can take that margin (known issues, Transmit gap after a short last cell).
+The eop-to-sop bound follows from the rank of a frame's last cell (section Transmit gap). A last cell granted within its bound leaves the next frame's first reads one cycle to spare for a stripped frame and two for any other, also after a frame whose tag is popped, because its ranks count the editor's need. Behind a frame of up to four cells the pick comes in the cycle its MAC takes the sop beat, which leaves the next sop 2 cycles to spare behind an 8-beat frame, and a frame marked for R-TAG strip counts from the cycle the R-TAG stage takes its sop beat. A first-rank read or an urgent read of another line with a lower rank can take the cycle a stripped frame has to spare. The last cell of a four-port three-cell frame is held to a lead 2 cycles shorter, which leaves a stripped frame behind it a cycle late when four other lines' requests on its bank go first, and nine lines whose next frames ask one bank for their first cells at once can do the same in the eight-port build (known issues, Transmit gap after a short last cell).
 
-A frame whose tag is popped needs each cell one beat sooner than its stored words say, because the editor takes half of the next stored word with each beat. Its ranks count this, and ``urgent_read_in_time`` counts the words from the one the editor needs next. The count makes a popped frame's requests one rank more urgent, but it gives them no more slack, so in the four-port cases without margin a popped frame's cell can still be granted with only 3 words ahead of the editor's need (known issues, Bank reads of a frame whose tag is popped).
+A frame whose tag is popped needs each cell one beat sooner than its stored words say, because the editor takes half of the next stored word with each beat. Its ranks count this from its sop load and before it, and ``urgent_read_in_time`` counts the words to the editor's need. A popped frame's third cell in the four-port build is served within its slack, with no margin (known issues, Bank reads of a frame whose tag is popped).
 
 Line and branch coverage has not been taken on the testbench.
 
-A frame that fails the start permit keeps its MAC until its class opens again with room for it, so later frames of that MAC, even of open classes, wait behind it. The interface reference requires the frame to go back to its queue instead, and ``make test-sched_return`` fails on this design (known issues, Egress start permit blocks its MAC).
+A frame that goes back is read again whole when it is picked again, so each return costs up to the 8 cells of the ring in bank reads. The cells a frame read before its start are counted and freed only as the editor releases them, up to about 32 cycles later than a count at the read, and the buffer's pool and bank counts stay that much higher. The count of such a cell waits for a cycle in which its bank's read counts no reader. No bound is proved for that wait, and while a channel's FIFO holds more than 8 cells its next sop waits (known issues, Egress frame return).
 
 The close time is conservative in two cases: during a cycle extended under a pending swap the cycle close still assumes a restart, and a run from entry 0 that reaches past the cycle end counts only to the list as written. A frame can then be held back while it would have fit, never sent into a closed gate.
-
-After a time set or adjustment with an admin swap pending, the running list keeps its old rhythm until that swap rather than being placed again on the new time.
 
 The scheduler testbench's MAC models do not preempt, and the reference checks the gate schedule and the frame starts but not the order among eligible classes, so strict priority together with the gates and the shaper is checked only by the bound checker's rule that a frame is taken from an eligible class.

@@ -642,6 +642,51 @@ void test_sched_gcl_readback(Bench &bench) {
   bench.finish(DRAIN_LIMIT);
 }
 
+// gate changes in the cycle a MAC takes a frame's last beat: class 0 keeps the port busy with short frames while
+// the list closes class 7 for 100 ns in every 220 ns, and class 7 frames wait for their windows
+void test_sched_gate_frame_end(Bench &bench) {
+  start(bench);
+  const int port = SCHED_PORT;
+  const int busy_source = 0, gated_source = 1;
+  // five closings a cycle, because a list cycle takes at least 1,024 ns
+  const uint32_t closed_ns = 100, open_ns = 120;
+  const int pairs = 5;
+  std::vector<EgressGateEntry> list;
+  for (int k = 0; k < pairs; k++) {
+    list.push_back(entry(0x7F, closed_ns));
+    list.push_back(entry(0xFF, open_ns));
+  }
+  int64_t base = round_up(now_ns(bench) + 10 * US, US);
+  int64_t swap = install(bench, port, base, pairs * (closed_ns + open_ns), list);
+  run_until_time(bench, swap - 2 * US);
+
+  // class 0 at line rate from one port, lengths drawn so that frame ends fall at every offset into the list cycle
+  size_t first = bench.deliveries.size();
+  std::uniform_int_distribution<int> short_length(64, 160);
+  const int busy_frames = 700;
+  for (int k = 0; k < busy_frames; k++) {
+    bench.send(busy_source, line_frame(priority_frame(busy_source, port, short_length(bench.random), 0)));
+    if (k % 10 == 0) bench.send(gated_source, line_frame(priority_frame(gated_source, port, 64 + k % 40, 7)));
+  }
+  bench.settle(DRAIN_LIMIT);
+
+  // the harness takes a frame's last beat from the MAC two cycles before its terminate leaves the line
+  int changes_at_end = 0;
+  for (size_t k = first; k < bench.deliveries.size(); k++) {
+    const Delivery &delivery = bench.deliveries[k];
+    if (delivery.expected.port != port) continue;
+    uint64_t last_beat = delivery.end_cycle - mm::IDLE_LINE_START - 2;
+    if (bench.egress.gate_at(port, last_beat).gates != bench.egress.gate_at(port, last_beat - 1).gates)
+      changes_at_end++;
+  }
+  int violations = check_windows(bench, port, first);
+  printf("gate changes at a frame's last beat: %d of %zu frames, %d in a closed window\n", changes_at_end,
+         bench.deliveries.size() - first, violations);
+  if (changes_at_end == 0) bench.error("no gate change fell in the cycle of a frame's last beat");
+  bench.write(reg::sched(port, reg::GATE_CTRL), 0);
+  bench.finish(DRAIN_LIMIT);
+}
+
 }  // namespace
 
 const std::vector<TopTest> &top_egress_edge_tests() {
@@ -650,6 +695,7 @@ const std::vector<TopTest> &top_egress_edge_tests() {
       {"sched_time_swap", test_sched_time_swap, 200000},
       {"sched_permit", test_sched_permit, 150000},
       {"sched_gcl_readback", test_sched_gcl_readback, 150000},
+      {"sched_gate_frame_end", test_sched_gate_frame_end, 200000},
   };
   return tests;
 }

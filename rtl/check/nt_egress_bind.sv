@@ -8,6 +8,7 @@ module nt_egress_bind;
       .rst_n       (rst_n),
       .tx_valid    (tx_valid),
       .tx_ready    (tx.ready),
+      .tx_start_ok (tx.start_ok),
       .tx_data     (tx_data),
       .tx_keep     (tx_keep),
       .tx_sop      (tx_sop),
@@ -37,7 +38,14 @@ module nt_egress_bind;
       .class_ready  (class_ready),
       .release_valid(release_valid),
       .release_index(release_index),
-      .free_count   (free_count)
+      .free_count   (free_count),
+      .return_apply (return_apply),
+      .return_frames(return_frames),
+      .return_class (return_class),
+      .return_index (return_index),
+      .start_valid  (start_valid),
+      .start_held   (start_held),
+      .start_release(start_release)
   );
 
   bind nt_egress_bank_arb nt_egress_read_check #(
@@ -55,7 +63,9 @@ module nt_egress_bind;
       .bank_cell (bank_cell)
   );
 
-  bind nt_egress_read_count nt_egress_count_check count_check (
+  bind nt_egress_read_count nt_egress_count_check #(
+      .CELLS_PER_BANK(CELLS_PER_BANK)
+  ) count_check (
       .clk          (clk),
       .rst_n        (rst_n),
       .read_valid   (read_valid),
@@ -63,7 +73,12 @@ module nt_egress_bind;
       .update_valid (update_valid),
       .count_after  (count_after),
       .stage1_copies(stage1_copies),
-      .stage1_served(stage1_served)
+      .stage1_served(stage1_served),
+      .read_cell    (read_cell),
+      .read_copies  (read_copies),
+      .read_served  (read_served),
+      .free_valid   (free_valid),
+      .free_cell    (free_cell)
   );
 
   bind nt_egress_reader nt_egress_reader_check #(
@@ -76,8 +91,12 @@ module nt_egress_bind;
       .rst_n         (rst_n),
       .grant         (grant),
       .in_flight     (in_flight),
+      .in_flight_link(in_flight_link),
       .rsp_hit       (rsp_hit),
       .load          (load),
+      .load_discard  (load_discard),
+      .reads_granted (reads_granted),
+      .head_cells    (frame_entry[0].desc.frame.cells),
       .read_active   (read_active),
       .reads_left    (reads_left),
       .frame_count   (frame_count),
@@ -100,6 +119,43 @@ module nt_egress_bind;
       .word_in_cell  (word_index[1:0]),
       .head_pop      (head_pop),
       .head_base     (frame_entry[0].base)
+  );
+
+  bind nt_egress_reader nt_egress_return_check #(
+      .NUM_BANKS(NUM_BANKS),
+      .SEQ_W    (SEQ_W)
+  ) return_check (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .load           (load),
+      .withdrawing    (withdrawing),
+      .return_valid   (return_valid),
+      .head_on_wire   (head_on_wire),
+      .frame_count    (frame_count),
+      .read_discard   (read_discard),
+      .read_counts    (read_counts),
+      .read_is_head   (read_is_head),
+      .grant          (grant),
+      .in_flight_stale(in_flight_stale),
+      .rsp_arrive     (rsp_arrive),
+      .defer_push     (defer_push),
+      .released       (released),
+      .mac_start      (mac_start),
+      .credit_held    (credit_held),
+      .finish_credit  (finish_credit),
+      .start_credit   (start_credit)
+  );
+
+  bind nt_egress_defer nt_egress_defer_check #(
+      .DEPTH  (DEPTH),
+      .COUNT_W(COUNT_W)
+  ) defer_check (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (push),
+      .take      (take),
+      .head_valid(head_valid),
+      .count     (count)
   );
 
 endmodule

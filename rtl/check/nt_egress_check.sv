@@ -8,6 +8,7 @@ module nt_egress_check
     input logic                                             rst_n,
     input logic       [NUM_CHANNELS-1:0]                    tx_valid,
     input logic       [NUM_CHANNELS-1:0]                    tx_ready,
+    input logic       [NUM_CHANNELS-1:0]                    tx_start_ok,
     input logic       [NUM_CHANNELS-1:0][             63:0] tx_data,
     input logic       [NUM_CHANNELS-1:0][              7:0] tx_keep,
     input logic       [NUM_CHANNELS-1:0]                    tx_sop,
@@ -39,10 +40,24 @@ module nt_egress_check
       end
     end
 
-    // a beat is held until taken
+    // A beat is held until taken. A sop beat offered without its start permit is either held or
+    // withdrawn whole, since its frame goes back to its queue.
+    logic withdrawable;
+
+    assign withdrawable = tx_sop[r] && !tx_start_ok[r];
+
+    sop_held_or_withdrawn :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tx_valid[r] && !tx_ready[r] && withdrawable |=> !tx_valid[r] || (tx_sop[r] && $stable(
+        tx_data[r]
+    ) && $stable(
+        tx_meta[r]
+    )))
+    else $error("channel %0d: sop beat changed before it was taken or withdrawn", r);
+
     beat_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-        tx_valid[r] && !tx_ready[r] |=> tx_valid[r] && $stable(
+        tx_valid[r] && !tx_ready[r] && !withdrawable |=> tx_valid[r] && $stable(
         tx_data[r]
     ) && $stable(
         tx_keep[r]

@@ -42,6 +42,8 @@ module nt_egress
   localparam int IDLE_W = $clog2(IDLE_CYCLES + 1);
 
   localparam int GCL_INDEX_W = $clog2(GCL_DEPTH);
+  localparam int NB_W = (NUM_BANKS <= 2) ? 1 : $clog2(NUM_BANKS);
+  localparam int RING_SLOTS = 8;
 
   // the egress block reads only the per-port transmit fields
   logic unused_cfg;
@@ -140,6 +142,7 @@ module nt_egress
   // per-destination scheduler handoff
   logic    [    MAX_DEST-1:0][             1:0]            sched_load;
   desc_t   [    MAX_DEST-1:0]                              sched_desc;
+  logic    [    MAX_DEST-1:0][      DESC_W-1:0]            sched_index;
   tclass_t [    MAX_DEST-1:0]                              sched_class;
   logic    [    MAX_DEST-1:0]                              sched_discard;
   logic    [    MAX_DEST-1:0]                              drop_link;
@@ -151,6 +154,21 @@ module nt_egress
   logic    [NUM_CHANNELS-1:0]                              want_frame;
   logic    [NUM_CHANNELS-1:0]                              want_discard;
   logic    [NUM_CHANNELS-1:0]                              take_pick;
+  logic    [NUM_CHANNELS-1:0]                              withdrawing;
+  logic    [NUM_CHANNELS-1:0]                              start_valid;
+  logic    [NUM_CHANNELS-1:0][      DESC_W-1:0]            start_index;
+  logic    [NUM_CHANNELS-1:0]                              return_valid;
+  logic    [NUM_CHANNELS-1:0][             1:0]            return_frames;
+  tclass_t [NUM_CHANNELS-1:0][             1:0]            return_class;
+  logic    [NUM_CHANNELS-1:0][1:0][DESC_W-1:0]             return_index;
+  logic    [NUM_CHANNELS-1:0][1:0][ LEN_W-1:0]             return_length;
+  logic    [NUM_CHANNELS-1:0]                              return_done;
+  logic    [NUM_CHANNELS-1:0]                              read_counts;
+  logic    [NUM_CHANNELS-1:0]                              defer_valid;
+  cell_t   [NUM_CHANNELS-1:0]                              defer_cell;
+  logic    [NUM_CHANNELS-1:0][        NB_W-1:0]            defer_bank;
+  logic    [NUM_CHANNELS-1:0][             3:0]            defer_copies;
+  logic    [NUM_CHANNELS-1:0]                              defer_take;
   logic    [NUM_CHANNELS-1:0][   NUM_BANKS-1:0]            reader_req_valid;
   cell_t   [NUM_CHANNELS-1:0][   NUM_BANKS-1:0]            reader_req_cell;
   logic    [NUM_CHANNELS-1:0][   NUM_BANKS-1:0][KEY_W-1:0] reader_req_key;
@@ -191,6 +209,13 @@ module nt_egress
       logic    [            1:0] dest_want_frame;
       logic    [            1:0] dest_want_discard;
       logic    [            1:0] dest_take_pick;
+      logic    [            1:0] dest_withdrawing;
+      logic    [            1:0] dest_start_valid;
+      logic    [            1:0][DESC_W-1:0] dest_start_index;
+      logic    [            1:0] dest_return_valid;
+      logic                      return_second;
+      logic                      return_apply;
+      logic                      return_busy;
       logic                      pop_commit;
       logic    [    DUR_W-1:0]   head_duration      [NUM_CLASSES];
       logic    [NUM_CLASSES-1:0] class_eligible;
@@ -199,11 +224,29 @@ module nt_egress
         assign dest_want_frame   = {1'b0, want_frame[HOST_CHANNEL]};
         assign dest_want_discard = {1'b0, want_discard[HOST_CHANNEL]};
         assign dest_take_pick    = {1'b0, take_pick[HOST_CHANNEL]};
+        assign dest_withdrawing  = {1'b0, withdrawing[HOST_CHANNEL]};
+        assign dest_start_valid  = {1'b0, start_valid[HOST_CHANNEL]};
+        assign dest_start_index  = {DESC_W'(0), start_index[HOST_CHANNEL]};
+        assign dest_return_valid = {1'b0, return_valid[HOST_CHANNEL]};
+        assign return_done[HOST_CHANNEL] = return_apply;
       end else begin : g_port
         assign dest_want_frame   = want_frame[2*q+:2];
         assign dest_want_discard = want_discard[2*q+:2];
         assign dest_take_pick    = take_pick[2*q+:2];
+        assign dest_withdrawing  = withdrawing[2*q+:2];
+        assign dest_start_valid  = start_valid[2*q+:2];
+        assign dest_start_index  = start_index[2*q+:2];
+        assign dest_return_valid = return_valid[2*q+:2];
+        assign return_done[2*q] = return_apply && !return_second;
+        assign return_done[2*q+1] = return_apply && return_second;
       end
+
+      // one reader's frames go back at a time, the express reader's first
+      localparam int FIRST = (q == HOST_PORT) ? HOST_CHANNEL : 2 * q;
+      localparam int SECOND = (q == HOST_PORT) ? HOST_CHANNEL : 2 * q + 1;
+
+      assign return_second = !dest_return_valid[0];
+      assign return_busy = dest_withdrawing != '0 || dest_return_valid != '0;
 
       // an enqueue to an empty queue, two cycles on, when an idle reader takes it
       logic alone_one_ago;
@@ -233,8 +276,18 @@ module nt_egress
           .pop_valid    (pop_valid),
           .pop_class    (pop_class),
           .pop_commit   (pop_commit),
+          .pop_discard  (sched_discard[q]),
           .pop_desc     (pop_desc),
-          .head_duration(head_duration)
+          .pop_desc_index(sched_index[q]),
+          .head_duration(head_duration),
+          .start_valid  (dest_start_valid),
+          .start_index  (dest_start_index),
+          .return_valid (dest_return_valid != '0),
+          .return_frames(return_second ? return_frames[SECOND] : return_frames[FIRST]),
+          .return_class (return_second ? return_class[SECOND] : return_class[FIRST]),
+          .return_index (return_second ? return_index[SECOND] : return_index[FIRST]),
+          .return_length(return_second ? return_length[SECOND] : return_length[FIRST]),
+          .return_apply (return_apply)
       );
 
       if (q == HOST_PORT) begin : g_host_eligible
@@ -343,6 +396,8 @@ module nt_egress
           .link_fault         (link_fault[q]),
           .class_ready        (class_ready),
           .class_eligible     (class_eligible),
+          .express_held       (channel_held[FIRST]),
+          .preemptable_held   (q == HOST_PORT ? '0 : channel_held[SECOND]),
           .pop_valid          (pop_valid),
           .pop_class          (pop_class),
           .pop_commit         (pop_commit),
@@ -350,6 +405,8 @@ module nt_egress
           .want_frame         (dest_want_frame),
           .want_discard       (dest_want_discard),
           .take_pick          (dest_take_pick),
+          .flushing           (dest_withdrawing),
+          .return_busy        (return_busy),
           .load               (sched_load[q]),
           .load_desc          (sched_desc[q]),
           .load_class         (sched_class[q]),
@@ -364,6 +421,7 @@ module nt_egress
       assign enq_fresh[q] = 1'b0;
       assign sched_load[q] = '0;
       assign sched_desc[q] = '0;
+      assign sched_index[q] = '0;
       assign sched_class[q] = '0;
       assign sched_discard[q] = 1'b0;
       assign drop_link[q] = 1'b0;
@@ -394,6 +452,14 @@ module nt_egress
     elapsed_t                      frame_elapsed;
     edit_t                         frame_edit;
     logic                          start_ok;
+    logic                          permit_fail;
+    logic                          permit_hold;
+    logic                          mac_start;
+    logic      [              1:0] defer_push;
+    cell_t     [              1:0] defer_push_cell;
+    logic      [              1:0][NB_W-1:0] defer_push_bank;
+    logic      [              3:0] defer_push_copies;
+    logic                          defer_room;
     logic      [ WORD_INDEX_W-1:0] word_index;
     logic      [             63:0] word_lo;
     logic      [             31:0] word_hi;
@@ -450,6 +516,7 @@ module nt_egress
         .rst_n          (rst_n),
         .load           (sched_load[DEST][KIND]),
         .load_desc      (sched_desc[DEST]),
+        .load_index     (sched_index[DEST]),
         .load_class     (sched_class[DEST]),
         .load_discard   (sched_discard[DEST]),
         .load_fresh     (enq_fresh[DEST]),
@@ -486,7 +553,45 @@ module nt_egress
         .head_pop       (head_pop),
         .out_free       (!edit_valid),
         .cells_consumed (cells_consumed),
-        .frame_done     (frame_done)
+        .frame_done     (frame_done),
+        .mac_start      (mac_start),
+        .start_valid    (start_valid[r]),
+        .start_index    (start_index[r]),
+        .permit_fail    (permit_fail),
+        .permit_hold    (permit_hold),
+        .withdrawing    (withdrawing[r]),
+        .return_valid   (return_valid[r]),
+        .return_frames  (return_frames[r]),
+        .return_class   (return_class[r]),
+        .return_index   (return_index[r]),
+        .return_length  (return_length[r]),
+        .return_done    (return_done[r]),
+        .read_counts    (read_counts[r]),
+        .defer_push     (defer_push),
+        .defer_cell     (defer_push_cell),
+        .defer_bank     (defer_push_bank),
+        .defer_copies   (defer_push_copies),
+        .defer_room     (defer_room)
+    );
+
+    assign mac_start = mac_taken[r] && mac_sop[r];
+
+    nt_egress_defer #(
+        .BANK_INDEX_W(NB_W),
+        .FRAME_SLOTS(RING_SLOTS)
+    ) u_defer (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .push       (defer_push),
+        .push_cell  (defer_push_cell),
+        .push_bank  (defer_push_bank),
+        .push_copies(defer_push_copies),
+        .head_valid (defer_valid[r]),
+        .head_cell  (defer_cell[r]),
+        .head_bank  (defer_bank[r]),
+        .head_copies(defer_copies[r]),
+        .take       (defer_take[r]),
+        .room       (defer_room)
     );
 
     nt_egress_edit #(
@@ -502,6 +607,7 @@ module nt_egress
         .frame_elapsed  (frame_elapsed),
         .frame_edit     (frame_edit),
         .start_ok       (start_ok),
+        .withdraw       (withdrawing[r]),
         .word_index     (word_index),
         .word_lo        (word_lo),
         .word_hi        (word_hi),
@@ -535,6 +641,7 @@ module nt_egress
       ) u_rtag (
           .clk      (clk),
           .rst_n    (rst_n),
+          .withdraw (withdrawing[r]),
           .in_valid (edit_valid),
           .in_ready (edit_ready),
           .in_data  (edit_data),
@@ -562,23 +669,30 @@ module nt_egress
         .load_discard(sched_discard[DEST]),
         .taken       (mac_taken[r]),
         .taken_eop   (mac_eop[r]),
+        .undo        (return_done[r]),
+        .undo_frames (return_frames[r]),
         .head_class  (channel_class[r]),
         .sending     (channel_sending[r]),
         .held_classes(channel_held[r])
     );
 
-    // the guard band test again at the MAC's start
+    // The guard band test again at the MAC's start. A sop beat offered without it is withdrawn
+    // in the next cycle, and the permit is held low in that cycle so that the MAC cannot take it.
     if (r == HOST_CHANNEL) begin : g_host_start
       logic unused_held;
 
-      assign unused_held = ^{channel_held[r], mac_bytes[r], mac_meta[r]};
+      assign unused_held = ^{channel_held[r], mac_bytes[r], mac_meta[r], permit_hold};
       assign mac_start_ok[r] = 1'b1;
+      assign permit_fail = 1'b0;
     end else begin : g_start
       logic [DUR_W-1:0] start_duration;
+      logic             permit;
 
       assign start_duration = wire_duration(mac_meta[r].length, START_EXTRA_BYTES);
-      assign mac_start_ok[r] = gate_open[DEST][channel_class[r]]
+      assign permit = gate_open[DEST][channel_class[r]]
           && fits(start_duration, gate_close[DEST][channel_class[r]]);
+      assign mac_start_ok[r] = permit && !permit_hold;
+      assign permit_fail = tx.valid[r] && tx.sop[r] && !permit;
     end
   end
 
@@ -631,9 +745,83 @@ module nt_egress
   end
 
   // bank read arbitration and read counts
+  logic [NUM_BANKS-1:0][NUM_CHANNELS-1:0] defer_grant;
+
+  always_comb begin
+    defer_take = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      defer_take = defer_take | defer_grant[b];
+    end
+  end
+
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     logic [             3:0] bank_copies;
     logic [READ_COUNT_W-1:0] bank_served;
+    logic [NUM_CHANNELS-1:0] counting_grant;
+    logic [READ_COUNT_W-1:0] counting_served;
+    logic                    counting_read;
+    logic                    held_read;
+    logic                    defer_slot;
+    logic [NUM_CHANNELS-1:0] defer_asking;
+    logic                    count_valid;
+    cell_t                   count_cell;
+    logic [             3:0] count_copies;
+    logic [READ_COUNT_W-1:0] count_served;
+    logic                    unused_served;
+
+    // A read counts only the readers whose frames have started. The others count the cell when
+    // the editor releases it, in a cycle whose bank read counts nothing. Such a cycle also
+    // follows no held bank cycle, because the buffer's free port takes a return three cycles
+    // after one.
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        counting_grant <= '0;
+        held_read <= 1'b0;
+      end else begin
+        counting_grant <= bank_grant[b] & read_counts;
+        held_read <= bank_rd.hold[b];
+      end
+    end
+
+    always_comb begin
+      counting_served = '0;
+      for (int r = 0; r < NUM_CHANNELS; r++) begin
+        counting_served = counting_served + READ_COUNT_W'(counting_grant[r]);
+      end
+    end
+
+    assign counting_read = counting_grant != '0;
+    assign defer_slot = clear_done && !counting_read && !held_read;
+    assign unused_served = ^bank_served;
+
+    // the lowest channel first
+    always_comb begin
+      for (int r = 0; r < NUM_CHANNELS; r++) begin
+        defer_asking[r] = defer_valid[r] && defer_bank[r] == NB_W'(b);
+      end
+      defer_grant[b] = '0;
+      for (int r = NUM_CHANNELS - 1; r >= 0; r--) begin
+        if (defer_slot && defer_asking[r]) begin
+          defer_grant[b] = '0;
+          defer_grant[b][r] = 1'b1;
+        end
+      end
+    end
+
+    always_comb begin
+      count_valid = counting_read;
+      count_cell = bank_cell[b];
+      count_copies = bank_copies;
+      count_served = counting_served;
+      for (int r = 0; r < NUM_CHANNELS; r++) begin
+        if (defer_grant[b][r]) begin
+          count_valid = 1'b1;
+          count_cell = defer_cell[r];
+          count_copies = defer_copies[r];
+          count_served = READ_COUNT_W'(1);
+        end
+      end
+    end
 
     nt_egress_bank_arb #(
         .NUM_READERS(NUM_CHANNELS),
@@ -660,10 +848,10 @@ module nt_egress
     ) u_count (
         .clk        (clk),
         .rst_n      (rst_n),
-        .read_valid (bank_valid[b]),
-        .read_cell  (bank_cell[b]),
-        .read_copies(bank_copies),
-        .read_served(bank_served),
+        .read_valid (count_valid),
+        .read_cell  (count_cell),
+        .read_copies(count_copies),
+        .read_served(count_served),
         .free_valid (free_valid[b]),
         .free_cell  (free_cell[b]),
         .clear_done (bank_clear_done[b])

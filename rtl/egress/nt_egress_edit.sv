@@ -16,6 +16,7 @@ module nt_egress_edit
     input  elapsed_t                      frame_elapsed,
     input  edit_t                         frame_edit,
     input  logic                          start_ok,
+    input  logic                          withdraw,
     output logic      [ WORD_INDEX_W-1:0] word_index,
     input  logic      [             63:0] word_lo,
     input  logic      [             31:0] word_hi,
@@ -86,13 +87,14 @@ module nt_egress_edit
   assign need_hi = (beat == WORD_INDEX_W'(1) && pop)
       || (beat >= WORD_INDEX_W'(2) && shift && word_index < last_in_word);
   assign data_ready = in_frame ? word_lo_present && (!need_hi || word_hi_present) : start_ok;
-  assign take_beat = frame_valid && data_ready && (!tx_valid || tx_ready);
+  assign take_beat = frame_valid && data_ready && (!tx_valid || tx_ready) && !withdraw;
   assign last_beat = beat == last_out_word;
   assign frame_done = take_beat && last_beat;
   assign cells_consumed = FRAME_CELLS_W'(word_index >> 2);
 
+  // a frame handed back leaves the editor with its offered beat
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || withdraw) begin
       in_frame <= 1'b0;
       beat <= '0;
     end else if (take_beat) begin
@@ -138,7 +140,7 @@ module nt_egress_edit
 
   // output register
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || withdraw) begin
       tx_valid <= 1'b0;
     end else if (take_beat) begin
       tx_valid <= 1'b1;
@@ -167,7 +169,7 @@ module nt_egress_edit
 
   // a MAC takes a beat in every cycle of a frame unless it holds the frame for an express one
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || withdraw) begin
       held <= 1'b0;
     end else begin
       held <= in_frame && tx_valid && !tx_ready;

@@ -16,34 +16,52 @@ module nt_egress_queue
     input  logic                      pop_valid,
     input  tclass_t                   pop_class,
     input  logic                      pop_commit,
+    input  logic                      pop_discard,
     output desc_t                     pop_desc,
-    output logic    [      DUR_W-1:0] head_duration[NUM_CLASSES]
+    output logic    [     DESC_W-1:0] pop_desc_index,
+    output logic    [      DUR_W-1:0] head_duration [NUM_CLASSES],
+
+    // frames that started on their MAC, whose descriptors are now free
+    input logic [1:0]             start_valid,
+    input logic [1:0][DESC_W-1:0] start_index,
+
+    // frames handed back unstarted, the older one first
+    input  logic                      return_valid,
+    input  logic    [1:0]             return_frames,
+    input  tclass_t [1:0]             return_class,
+    input  logic    [1:0][DESC_W-1:0] return_index,
+    input  logic    [1:0][ LEN_W-1:0] return_length,
+    output logic                      return_apply
 );
 
-  logic    [ DESC_W-1:0] head               [NUM_CLASSES];
-  logic    [ DESC_W-1:0] tail               [NUM_CLASSES];
-  logic    [COUNT_W-1:0] count              [NUM_CLASSES];
+  logic    [     DESC_W-1:0] head               [NUM_CLASSES];
+  logic    [     DESC_W-1:0] tail               [NUM_CLASSES];
+  logic    [    COUNT_W-1:0] count              [NUM_CLASSES];
 
   // a pop reads the head and takes effect in the next cycle, if the scheduler commits it
-  logic                  pending;
-  tclass_t               pending_class;
-  logic    [ DESC_W-1:0] pending_index;
-  logic                  pending_stale;
-  logic    [ DESC_W-1:0] stale_link;
-  logic    [  DUR_W-1:0] stale_duration;
-  logic                  pop_taken;
+  logic                      pending;
+  tclass_t                   pending_class;
+  logic    [     DESC_W-1:0] pending_index;
+  logic                      pending_stale;
+  logic    [     DESC_W-1:0] stale_link;
+  logic    [      DUR_W-1:0] stale_duration;
+  logic                      pop_taken;
 
-  logic                  alloc_ok;
-  logic    [ DESC_W-1:0] alloc_index;
-  logic                  release_valid;
-  logic    [ DESC_W-1:0] release_index;
-  logic    [COUNT_W-1:0] free_count;
-  logic                  enq_write;
-  logic    [ DESC_W-1:0] link_read_data;
-  logic    [  DUR_W-1:0] link_read_duration;
-  logic    [  DUR_W-1:0] enq_duration;
-  logic    [ DESC_W-1:0] pop_index;
-  logic                  same_class;
+  logic                      alloc_ok;
+  logic    [     DESC_W-1:0] alloc_index;
+  logic                      release_valid;
+  logic    [     DESC_W-1:0] release_index;
+  logic    [    COUNT_W-1:0] free_count;
+  logic                      enq_write;
+  logic    [     DESC_W-1:0] link_read_data;
+  logic    [      DUR_W-1:0] link_read_duration;
+  logic    [      DUR_W-1:0] enq_duration;
+  logic    [     DESC_W-1:0] pop_index;
+  logic                      same_class;
+
+  // the tail of a class keeps its link entry while its descriptor is held, popped or not, so that
+  // a frame handed back finds the frames enqueued after it
+  logic    [NUM_CLASSES-1:0] tail_live;
 
   assign enq_write = enq_valid && alloc_ok;
   assign pop_index = head[pop_class];
@@ -86,7 +104,7 @@ module nt_egress_queue
       .WIDTH(DESC_W + DUR_W)
   ) u_link_ram (
       .clk         (clk),
-      .write_enable(enq_write && count[enq_class] != '0),
+      .write_enable(enq_write && tail_live[enq_class]),
       .write_addr  (tail[enq_class]),
       .write_data  ({alloc_index, enq_duration}),
       .read_enable (pop_valid),
@@ -118,18 +136,83 @@ module nt_egress_queue
     end
   end
 
-  // the popped index returns to the free list once the pop has taken effect
+  // A discarded frame frees its descriptor once its pop takes effect, and a sent frame once its
+  // MAC takes the sop beat, because until then it can be handed back. A start waits here while a
+  // discard or the other reader's start goes first.
+  logic              discard_release;
+  logic [       1:0] start_held;
+  logic [DESC_W-1:0] start_held_index[2];
+  logic [       1:0] start_release;
+
+  assign discard_release  = pop_taken && pop_discard;
+  assign start_release[0] = !discard_release && start_held[0];
+  assign start_release[1] = !discard_release && !start_held[0] && start_held[1];
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      start_held <= '0;
       release_valid <= 1'b0;
     end else begin
-      release_valid <= pop_taken;
+      for (int k = 0; k < 2; k++) begin
+        if (start_valid[k]) begin
+          start_held[k] <= 1'b1;
+        end else if (start_release[k]) begin
+          start_held[k] <= 1'b0;
+        end
+      end
+      release_valid <= discard_release || start_held != '0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (pop_taken) begin
+    for (int k = 0; k < 2; k++) begin
+      if (start_valid[k]) begin
+        start_held_index[k] <= start_index[k];
+      end
+    end
+    if (discard_release) begin
       release_index <= pending_index;
+    end else if (start_release[0]) begin
+      release_index <= start_held_index[0];
+    end else begin
+      release_index <= start_held_index[1];
+    end
+  end
+
+  assign pop_desc_index = pending_index;
+
+  // a tail stays live until its descriptor is released
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tail_live <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (enq_write && enq_class == tclass_t'(c)) begin
+          tail_live[c] <= 1'b1;
+        end else if (release_valid && release_index == tail[c]) begin
+          tail_live[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Frames handed back go to the head of their class, ahead of the frames left in it, and their
+  // links still lead there. The scheduler pops nothing while a return waits, so the return
+  // meets no pop in flight.
+  logic [DUR_W-1:0] return_duration[          2];
+  logic [      1:0] return_to      [NUM_CLASSES];
+
+  assign return_apply = return_valid && !pending;
+
+  for (genvar k = 0; k < 2; k++) begin : g_return_duration
+    assign return_duration[k] = wire_duration(return_length[k], SELECT_EXTRA_BYTES);
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      for (int k = 0; k < 2; k++) begin
+        return_to[c][k] = return_apply && return_frames[k] && return_class[k] == tclass_t'(c);
+      end
     end
   end
 
@@ -142,7 +225,8 @@ module nt_egress_queue
     end else begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
         count[c] <= count[c] + COUNT_W'(enq_write && enq_class == tclass_t'(c))
-            - COUNT_W'(pop_taken && pending_class == tclass_t'(c));
+            - COUNT_W'(pop_taken && pending_class == tclass_t'(c)) + COUNT_W'(return_to[c][0])
+            + COUNT_W'(return_to[c][1]);
       end
     end
   end
@@ -157,6 +241,15 @@ module nt_egress_queue
       if (count[enq_class] == '0 || (same_class && count[enq_class] == COUNT_W'(1))) begin
         head[enq_class] <= alloc_index;
         head_duration[enq_class] <= enq_duration;
+      end
+    end
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (return_to[c][0]) begin
+        head[c] <= return_index[0];
+        head_duration[c] <= return_duration[0];
+      end else if (return_to[c][1]) begin
+        head[c] <= return_index[1];
+        head_duration[c] <= return_duration[1];
       end
     end
   end

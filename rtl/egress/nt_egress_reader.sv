@@ -18,6 +18,7 @@ module nt_egress_reader
     // scheduler
     input  logic    load,
     input  desc_t   load_desc,
+    input  logic    [DESC_W-1:0] load_index,
     input  tclass_t load_class,
     input  logic    load_discard,
     input  logic    load_fresh,
@@ -60,15 +61,41 @@ module nt_egress_reader
     input  logic                          head_pop,
     input  logic                          out_free,
     input  logic      [FRAME_CELLS_W-1:0] cells_consumed,
-    input  logic                          frame_done
+    input  logic                          frame_done,
+
+    // start on the MAC and the descriptor freed by it
+    input  logic               mac_start,
+    output logic               start_valid,
+    output logic [DESC_W-1:0]  start_index,
+
+    // frames handed back when the offered sop beat fails its start permit
+    input  logic                           permit_fail,
+    output logic                           permit_hold,
+    output logic                           withdrawing,
+    output logic                           return_valid,
+    output logic    [     1:0]             return_frames,
+    output tclass_t [     1:0]             return_class,
+    output logic    [     1:0][DESC_W-1:0] return_index,
+    output logic    [     1:0][ LEN_W-1:0] return_length,
+    input  logic                           return_done,
+
+    // a read counts toward the cell's copies only once its frame has started
+    output logic                   read_counts,
+    output logic  [1:0]            defer_push,
+    output cell_t [1:0]            defer_cell,
+    output logic  [1:0][NB_W-1:0]  defer_bank,
+    output logic  [3:0]            defer_copies,
+    input  logic                   defer_room
 );
 
   localparam logic [KEY_W-1:0] DISCARD_KEY = '1;
   localparam int FIRST_AGE_W = 2;
 
   typedef struct packed {
-    desc_t            desc;
-    logic [SEQ_W-1:0] base;
+    desc_t             desc;
+    logic [DESC_W-1:0] index;
+    tclass_t           tclass;
+    logic [SEQ_W-1:0]  base;
   } frame_entry_t;
 
   // read side
@@ -80,7 +107,6 @@ module nt_egress_reader
   logic         [              1:0] read_last_short;
   logic         [        SEQ_W-1:0] read_base;
   logic         [              3:0] read_copies;
-  logic         [FRAME_CELLS_W-1:0] read_done_cells;
   logic         [        SEQ_W-1:0] alloc_seq;
   logic         [       SLOT_W-1:0] alloc_slot;
 
@@ -95,10 +121,17 @@ module nt_egress_reader
   logic         [       SLOT_W-1:0] next_slot       [NUM_BANKS];
   logic         [       SLOT_W-1:0] in_flight_slot  [NUM_BANKS];
   logic         [    NUM_BANKS-1:0] in_flight_link;
+  logic         [    NUM_BANKS-1:0] in_flight_discard;
+  logic         [    NUM_BANKS-1:0] in_flight_stale;
+  logic         [    NUM_BANKS-1:0] in_flight_defer;
+  cell_t                            in_flight_cell  [NUM_BANKS];
 
   // cell ring: the cell being sent and seven more
   logic         [        SLOTS-1:0] slot_valid;
   logic         [    CELL_BITS-1:0] slot_data       [    SLOTS];
+  logic         [        SLOTS-1:0] slot_defer;
+  cell_t                            slot_cell       [    SLOTS];
+  logic         [         NB_W-1:0] slot_bank       [    SLOTS];
   logic         [        SEQ_W-1:0] oldest;
   logic         [       SLOT_W-1:0] oldest_slot;
 
@@ -106,23 +139,27 @@ module nt_egress_reader
   frame_entry_t                     frame_entry     [        2];
   logic         [              1:0] frame_count;
 
-  // The next descriptor may land with the last responses. It is chosen no earlier than four
-  // cells before the end of the frame on the wire, and the choice takes effect only in a cycle
-  // in which that frame has started or its MAC takes its sop beat, so the reader never holds two
-  // frames that have not started. While the frame waits for its MAC the reader asks in every
-  // cycle, and the scheduler's pick of that cycle lapses unless the sop beat is taken in it.
+  // The next descriptor may land while the last reads of the frame before are still in flight,
+  // since every read carries its own slot and discard flag to its response. It is chosen no
+  // earlier than four cells before the end of the frame on the wire, and the choice takes effect
+  // only in a cycle in which that frame has started or its MAC takes its sop beat, so the reader
+  // never holds two frames that have not started. While the frame waits for its MAC the reader
+  // asks in every cycle, and the scheduler's pick of that cycle lapses unless the sop beat is
+  // taken in it.
   logic                             read_free;
   logic                             reads_left;
-  logic         [    NUM_BANKS-1:0] grant_d;
   logic                             head_ending;
   logic                             head_started;
   logic                             want_sure;
   logic                             want_sure_d;
+  logic                             head_on_wire;
 
-  assign read_free = !read_active || (!reads_left && grant_d == '0);
+  assign read_free = !read_active || !reads_left;
   assign head_ending = frame_entry[0].base + SEQ_W'(frame_entry[0].desc.frame.cells) - oldest
       <= SEQ_W'(URGENT_CELLS - 1);
-  assign want_discard = read_free;
+  // A frame that has not started can still go back to its queue and would link to a discard popped
+  // behind it, so a reader takes discards only while every frame it holds is on the wire.
+  assign want_discard = read_free && (frame_count == 2'd0 || (frame_count == 2'd1 && head_on_wire));
   assign want_frame = read_free
       && (frame_count == 2'd0 || (frame_count == 2'd1 && in_frame && head_ending));
   assign want_sure = read_free
@@ -130,7 +167,7 @@ module nt_egress_reader
   assign take_pick = want_sure_d || head_started;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || frame_done) begin
+    if (!rst_n || frame_done || withdrawing) begin
       head_started <= 1'b0;
     end else if (sop_taken) begin
       head_started <= 1'b1;
@@ -138,11 +175,76 @@ module nt_egress_reader
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || withdrawing) begin
       want_sure_d <= 1'b0;
     end else begin
       want_sure_d <= want_sure;
     end
+  end
+
+  // The head frame is on the wire from the cycle after its MAC takes the sop beat. Only then do
+  // its reads count and is its descriptor freed, because before that it can still be handed back.
+  logic read_is_head;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || frame_done) begin
+      head_on_wire <= 1'b0;
+    end else if (mac_start) begin
+      head_on_wire <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_valid <= 1'b0;
+    end else begin
+      start_valid <= mac_start;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mac_start) begin
+      start_index <= frame_entry[0].index;
+    end
+  end
+
+  assign read_is_head = frame_count != 2'd0 && read_base == frame_entry[0].base;
+  assign read_counts = read_discard || (read_is_head && head_on_wire);
+
+  // A sop beat offered without its permit is withdrawn in the next cycle, and every frame the
+  // reader holds goes back to its queue: the head frame and the one picked behind it. The
+  // request is registered without the MAC's ready, so a MAC that took the beat in that cycle
+  // cancels it through the start.
+  logic withdraw_request;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      withdraw_request <= 1'b0;
+    end else begin
+      withdraw_request <= permit_fail && !withdraw_request && !return_valid;
+    end
+  end
+
+  assign withdrawing = withdraw_request && !head_on_wire;
+  assign permit_hold = withdraw_request;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      return_valid  <= 1'b0;
+      return_frames <= '0;
+    end else if (withdrawing) begin
+      return_valid  <= 1'b1;
+      return_frames <= {frame_count == 2'd2, frame_count != 2'd0};
+    end else if (return_done) begin
+      return_valid <= 1'b0;
+    end
+  end
+
+  // the entries stay as they were until the next frame is pushed, after the return
+  for (genvar k = 0; k < 2; k++) begin : g_return
+    assign return_class[k]  = frame_entry[k].tclass;
+    assign return_index[k]  = frame_entry[k].index;
+    assign return_length[k] = frame_entry[k].desc.length;
   end
 
   // ring slots wrap modulo a power of two
@@ -169,12 +271,16 @@ module nt_egress_reader
   // cell ends the frame up to 3 words sooner than its own deadline allows for. The first cell of
   // every bank is ranked by the frame's first word, because the sop waits for all of them.
   logic                   sending;
+  logic                   start_next;
   logic                   read_fresh;
   logic [FIRST_AGE_W-1:0] first_age;
   logic                   first_rank;
   logic [      KEY_W-1:0] first_key;
 
-  assign sending = in_frame ? !held : (start_ok && out_free && read_base == frame_entry[0].base);
+  // A frame that will load its sop beat in the next cycle counts as sending, so that a cell
+  // whose link comes with the first cell's response is urgent from its request.
+  assign sending = in_frame ? !held
+      : ((start_ok || start_next) && out_free && read_base == frame_entry[0].base);
 
   // The first reads of a frame that reached an idle port straight from its enqueue go ahead of all
   // others, the oldest first, which keeps the port's latency bound whatever the other ports send.
@@ -183,17 +289,26 @@ module nt_egress_reader
   assign first_rank = read_fresh && port_idle && !in_frame && frame_count != 2'd0
       && read_base == frame_entry[0].base;
   assign first_key = {{(KEY_W - FIRST_AGE_W) {1'b0}}, ~first_age};
-  assign rsp_taken = rsp_hit & in_flight;
+  // responses to reads of frames handed back are dropped
+  logic [NUM_BANKS-1:0] rsp_arrive;
+
+  assign rsp_arrive = rsp_hit & in_flight;
+  assign rsp_taken = rsp_arrive & ~in_flight_stale;
   assign words_in_cell = in_frame ? word_index[1:0] : 2'd0;
 
   // The editor of a frame whose tag is popped takes half of the next stored word with each beat,
-  // so while it sends it needs every later word one beat sooner than the word index says.
+  // so from the cycle it loads the sop beat it needs every later word one beat sooner than the
+  // word index says. The head frame's own cells count this before its sop too, which keeps the
+  // start test off the key.
   logic pop_demand;
+  logic pop_started;
 
-  assign pop_demand = in_frame && head_pop;
+  assign pop_demand = head_pop && (in_frame || read_base == frame_entry[0].base);
+  assign pop_started = in_frame && head_pop;
   assign req_copies = read_copies;
 
   logic [NUM_BANKS-1:0]      cells_left;
+  logic [NUM_BANKS-1:0]      bank_free;
   logic [NUM_BANKS-1:0]      start_cell;
   logic [NUM_BANKS-1:0]      last_cell;
   logic [NUM_BANKS-1:0][4:0] words_ahead;
@@ -202,7 +317,7 @@ module nt_egress_reader
   logic                      start_urgent;
 
   assign reads_left = cells_left != '0;
-  assign start_words = start_words_ahead - {3'b000, words_in_cell} - {4'b0000, pop_demand};
+  assign start_words = start_words_ahead - {3'b000, words_in_cell} - {4'b0000, pop_started};
   assign start_urgent = sending && start_distance < SEQ_W'(URGENT_CELLS);
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_request
@@ -219,12 +334,18 @@ module nt_egress_reader
         : !last_cell[b] ? words_ahead[b]
         : words_ahead[b] < {3'b000, read_last_short} ? '0
         : words_ahead[b] - {3'b000, read_last_short};
-    assign urgent = start_cell[b] ? start_urgent : sending && distance < SEQ_W'(URGENT_CELLS);
+    // a last cell is urgent one cell sooner, since its grant also frees the reader for the next frame
+    assign urgent = start_cell[b] ? start_urgent
+        : sending && distance < SEQ_W'(last_cell[b] ? URGENT_CELLS + 1 : URGENT_CELLS);
 
     assign cells_left[b] = next_cell[b] < {1'b0, read_cells};
-    assign req_valid[b] = read_active && !in_flight[b] && cells_left[b]
+    // A bank is asked again in the cycle its read returns, for the cell that the returning link
+    // names or, when it names none, for the next frame's first cell there. The link goes only
+    // through the cell select, beside the key.
+    assign bank_free[b] = !in_flight[b] || rsp_taken[b];
+    assign req_valid[b] = read_active && bank_free[b] && cells_left[b]
         && (read_discard || distance < SEQ_W'(SLOTS));
-    assign req_cell[b] = next_addr[b];
+    assign req_cell[b] = (rsp_taken[b] && in_flight_link[b]) ? rsp_link[b] : next_addr[b];
     assign req_key[b] = read_discard ? DISCARD_KEY
         : (first_rank && distance < SEQ_W'(NUM_BANKS)) ? first_key
         : {!urgent, 1'b1, rank_words[b], PREEMPTABLE};
@@ -244,17 +365,18 @@ module nt_egress_reader
   endfunction
 
   // read side control
-  logic [FRAME_CELLS_W-1:0] hits_now;
+  // A frame is read whole with its last response, which comes a fixed time after its last grant,
+  // so that is timed from the grants rather than counted from responses that may land after the
+  // next frame's descriptor, and the frame's own fields go along.
+  logic                     reads_granted;
+  logic                     finish_due;
   logic                     read_finish;
+  logic [        SEQ_W-1:0] finish_base;
+  logic                     finish_discard;
+  tclass_t                  finish_class;
+  logic [FRAME_CELLS_W-1:0] finish_cells;
 
-  always_comb begin
-    hits_now = '0;
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      hits_now = hits_now + FRAME_CELLS_W'(rsp_taken[b]);
-    end
-  end
-
-  assign read_finish = read_active && read_done_cells + hits_now == read_cells;
+  assign reads_granted = read_active && !reads_left;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -265,11 +387,12 @@ module nt_egress_reader
       read_fresh <= 1'b0;
       first_age <= '0;
       in_flight <= '0;
-      grant_d <= '0;
-      credit_valid <= 1'b0;
+      in_flight_stale <= '0;
+      finish_due <= 1'b0;
+      read_finish <= 1'b0;
     end else begin
-      grant_d <= grant;
-      credit_valid <= read_finish;
+      finish_due <= reads_granted;
+      read_finish <= finish_due && !(withdrawing && !finish_discard);
       if (load) begin
         first_age <= '0;
       end else if (first_age != '1) begin
@@ -284,23 +407,36 @@ module nt_egress_reader
           alloc_seq  <= alloc_seq + SEQ_W'(load_desc.frame.cells);
           alloc_slot <= slot_add(alloc_slot, load_desc.frame.cells[SLOT_W-1:0]);
         end
-      end else if (read_finish) begin
+      end else if (reads_granted || (withdrawing && !read_discard)) begin
         read_active <= 1'b0;
+      end
+      // a frame handed back takes its ring slots with it, and its later cells are read again
+      if (withdrawing) begin
+        alloc_seq  <= oldest;
+        alloc_slot <= oldest_slot;
       end
       for (int b = 0; b < NUM_BANKS; b++) begin
         if (grant[b]) begin
           in_flight[b] <= 1'b1;
-        end else if (rsp_taken[b]) begin
+        end else if (rsp_arrive[b]) begin
           in_flight[b] <= 1'b0;
+        end
+        if (withdrawing && ((grant[b] && !read_discard)
+            || (in_flight[b] && !rsp_arrive[b] && !in_flight_discard[b]))) begin
+          in_flight_stale[b] <= 1'b1;
+        end else if (grant[b] || rsp_arrive[b]) begin
+          in_flight_stale[b] <= 1'b0;
         end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (read_finish) begin
-      credit_class <= read_class;
-      credit_cells <= read_cells;
+    if (reads_granted) begin
+      finish_base <= read_base;
+      finish_discard <= read_discard;
+      finish_class <= read_class;
+      finish_cells <= read_cells;
     end
     if (load) begin
       read_class <= load_class;
@@ -309,9 +445,6 @@ module nt_egress_reader
       read_last_short <= missing_words(load_desc.length[4:0]);
       read_base <= alloc_seq;
       read_copies <= load_desc.copies;
-      read_done_cells <= '0;
-    end else begin
-      read_done_cells <= read_done_cells + hits_now;
     end
     for (int b = 0; b < NUM_BANKS; b++) begin
       if (load) begin
@@ -328,7 +461,10 @@ module nt_egress_reader
       end
       if (grant[b]) begin
         in_flight_slot[b] <= next_slot[b];
+        in_flight_cell[b] <= req_cell[b];
+        in_flight_defer[b] <= !read_counts;
         in_flight_link[b] <= next_cell[b] + (FRAME_CELLS_W + 1)'(NUM_BANKS) < {1'b0, read_cells};
+        in_flight_discard[b] <= read_discard;
       end
       if (rsp_taken[b] && in_flight_link[b]) begin
         next_addr[b] <= rsp_link[b];
@@ -348,7 +484,7 @@ module nt_egress_reader
   assign frame_edit = frame_entry[0].desc.edit;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || withdrawing) begin
       frame_count <= '0;
     end else begin
       frame_count <= frame_count + 2'(frame_push) - 2'(frame_done);
@@ -361,10 +497,80 @@ module nt_egress_reader
     end
     if (frame_push) begin
       if (frame_count == 2'd0 || (frame_count == 2'd1 && frame_done)) begin
-        frame_entry[0] <= '{desc: load_desc, base: alloc_seq};
+        frame_entry[0] <= '{desc: load_desc, index: load_index, tclass: load_class, base: alloc_seq};
       end else begin
-        frame_entry[1] <= '{desc: load_desc, base: alloc_seq};
+        frame_entry[1] <= '{desc: load_desc, index: load_index, tclass: load_class, base: alloc_seq};
       end
+    end
+  end
+
+  // A frame's credit goes out once it has been read whole and has started, whichever comes last,
+  // so that a frame handed back is never credited. A discarded frame is credited when read whole.
+  logic [1:0] read_done;
+  logic [1:0] read_done_now;
+  logic       finish_credit;
+  logic       start_credit;
+  logic       credit_held;
+  tclass_t    credit_held_class;
+  logic [FRAME_CELLS_W-1:0] credit_held_cells;
+
+  for (genvar k = 0; k < 2; k++) begin : g_read_done
+    assign read_done_now[k] = read_done[k] || (read_finish && !finish_discard
+        && frame_count > 2'(k) && finish_base == frame_entry[k].base);
+  end
+
+  assign finish_credit = read_finish && (finish_discard
+      || (frame_count != 2'd0 && finish_base == frame_entry[0].base && head_on_wire));
+  assign start_credit = mac_start && read_done_now[0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || withdrawing) begin
+      read_done <= '0;
+    end else begin
+      if (frame_done) begin
+        read_done <= {1'b0, read_done_now[1]};
+      end else begin
+        read_done <= read_done_now;
+      end
+      if (frame_push) begin
+        if (frame_count == 2'd0 || (frame_count == 2'd1 && frame_done)) begin
+          read_done[0] <= 1'b0;
+        end else begin
+          read_done[1] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // a start credit that meets a discard's credit waits a cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      credit_valid <= 1'b0;
+      credit_held  <= 1'b0;
+    end else begin
+      credit_valid <= credit_held || finish_credit || start_credit;
+      credit_held  <= (credit_held && (finish_credit || start_credit))
+          || (finish_credit && start_credit);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (credit_held) begin
+      credit_class <= credit_held_class;
+      credit_cells <= credit_held_cells;
+    end else if (finish_credit) begin
+      credit_class <= finish_class;
+      credit_cells <= finish_cells;
+    end else if (start_credit) begin
+      credit_class <= frame_entry[0].tclass;
+      credit_cells <= frame_entry[0].desc.frame.cells;
+    end
+    if (credit_held && finish_credit) begin
+      credit_held_class <= finish_class;
+      credit_held_cells <= finish_cells;
+    end else if (start_credit) begin
+      credit_held_class <= frame_entry[0].tclass;
+      credit_held_cells <= frame_entry[0].desc.frame.cells;
     end
   end
 
@@ -393,13 +599,30 @@ module nt_egress_reader
       end
       for (int b = 0; b < NUM_BANKS; b++) begin
         for (int s = 0; s < SLOTS; s++) begin
-          if (rsp_taken[b] && !read_discard && in_flight_slot[b] == SLOT_W'(s)) begin
+          if (rsp_taken[b] && !in_flight_discard[b] && in_flight_slot[b] == SLOT_W'(s)) begin
             slot_valid[s] <= 1'b1;
           end
         end
       end
+      if (withdrawing) begin
+        slot_valid <= '0;
+      end
     end
   end
+
+  // Cells read before their frame started are counted as the editor releases them, at most two
+  // a cycle, the last cell of a popped frame coming with the one before it.
+  logic [SLOT_W-1:0] second_slot;
+
+  assign second_slot = slot_add(oldest_slot, SLOT_W'(1));
+  assign defer_push[0] = released != '0 && slot_valid[oldest_slot] && slot_defer[oldest_slot];
+  assign defer_push[1] = released > SEQ_W'(1) && slot_valid[second_slot]
+      && slot_defer[second_slot];
+  assign defer_cell[0] = slot_cell[oldest_slot];
+  assign defer_cell[1] = slot_cell[second_slot];
+  assign defer_bank[0] = slot_bank[oldest_slot];
+  assign defer_bank[1] = slot_bank[second_slot];
+  assign defer_copies = frame_entry[0].desc.copies;
 
   // words missing from the last cell of the frame on the wire while the reads are for the next one
   // The next frame's words ahead are counted from the ring cells, so they are shortened by this
@@ -412,7 +635,7 @@ module nt_egress_reader
     if (load) begin
       next_ahead_short = (frame_count == 2'd1 && !frame_done)
           ? missing_words(frame_entry[0].desc.length[4:0]) : 2'd0;
-    end else if (frame_done) begin
+    end else if (frame_done || withdrawing) begin
       next_ahead_short = 2'd0;
     end
   end
@@ -502,14 +725,23 @@ module nt_egress_reader
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
     logic                 write;
     logic [CELL_BITS-1:0] write_data;
+    cell_t                write_cell;
+    logic [     NB_W-1:0] write_bank;
+    logic                 write_defer;
 
     always_comb begin
       write = 1'b0;
       write_data = rsp_data[0];
+      write_cell = in_flight_cell[0];
+      write_bank = '0;
+      write_defer = in_flight_defer[0];
       for (int b = 0; b < NUM_BANKS; b++) begin
         if (rsp_taken[b] && in_flight_slot[b] == SLOT_W'(s)) begin
-          write = !read_discard;
+          write = !in_flight_discard[b];
           write_data = rsp_data[b];
+          write_cell = in_flight_cell[b];
+          write_bank = NB_W'(b);
+          write_defer = in_flight_defer[b];
         end
       end
     end
@@ -517,6 +749,16 @@ module nt_egress_reader
     always_ff @(posedge clk) begin
       if (write) begin
         slot_data[s] <= write_data;
+        slot_cell[s] <= write_cell;
+        slot_bank[s] <= write_bank;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        slot_defer[s] <= 1'b0;
+      end else if (write) begin
+        slot_defer[s] <= write_defer;
       end
     end
   end
@@ -538,14 +780,29 @@ module nt_egress_reader
     end
     slot_in_flight = '0;
     for (int b = 0; b < NUM_BANKS; b++) begin
-      if (in_flight[b] && !read_discard) begin
+      if (in_flight[b] && !in_flight_stale[b] && !in_flight_discard[b]) begin
         slot_in_flight[in_flight_slot[b]] = 1'b1;
       end
     end
   end
 
-  assign start_ok = frame_valid && !in_frame && oldest == head_base
+  assign start_ok = frame_valid && !in_frame && oldest == head_base && defer_room
       && (start_needed & ~slot_valid & (start_first | ~slot_in_flight)) == '0;
+
+  // the start threshold met in the next cycle by the first cell's response, from registers only
+  logic first_landing;
+
+  always_comb begin
+    first_landing = 1'b0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (rsp_taken[b] && !in_flight_discard[b] && in_flight_slot[b] == oldest_slot) begin
+        first_landing = 1'b1;
+      end
+    end
+  end
+
+  assign start_next = frame_valid && !in_frame && oldest == head_base && defer_room
+      && first_landing && (start_needed & ~slot_valid & ~start_first & ~slot_in_flight) == '0;
 
   // word reads for the editor, whose cells sit at most two past the oldest
   logic [WORD_INDEX_W-1:0] word_index_next;

@@ -5,6 +5,7 @@ module nt_egress_rtag
 ) (
     input  logic            clk,
     input  logic            rst_n,
+    input  logic            withdraw,
     // from the VLAN editor
     input  logic            in_valid,
     output logic            in_ready,
@@ -263,9 +264,9 @@ module nt_egress_rtag
     end
   end
 
-  // frame state
+  // frame state, cleared when the frame is handed back
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || withdraw) begin
       place <= AT_HEAD;
       lag <= 1'b0;
       insert <= 1'b0;

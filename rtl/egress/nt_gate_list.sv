@@ -85,7 +85,9 @@ module nt_gate_list
   logic         [    INDEX_W-1:0] pass_data_index;
   logic                           pass_first;
   logic                           pass_head;
-  gate_entry_t                    pass_head_entry;
+  logic                           pass_write;
+  logic         [    INDEX_W-1:0] pass_write_index;
+  gate_entry_t                    pass_held_entry;
   gate_runs_t                     pass_next_runs;
   logic         [NUM_CLASSES-1:0] pass_next_open;
   gate_runs_t                     pass_runs;
@@ -158,9 +160,9 @@ module nt_gate_list
         .WIDTH(ENTRY_BITS)
     ) u_entry_ram (
         .clk         (clk),
-        .write_enable(pass_data && !is_oper),
-        .write_addr  (pass_data_index),
-        .write_data  (pass_entry),
+        .write_enable(pass_write && !is_oper),
+        .write_addr  (pass_write_index),
+        .write_data  (pass_held_entry),
         .read_enable (is_oper && fetch),
         .read_addr   (fetch_index),
         .read_data   (entry_read[b])
@@ -171,14 +173,47 @@ module nt_gate_list
         .WIDTH(RUNS_BITS)
     ) u_run_ram (
         .clk         (clk),
-        .write_enable(pass_data && !is_oper),
-        .write_addr  (pass_data_index),
-        .write_data  (pass_runs),
+        .write_enable(pass_write && !is_oper),
+        .write_addr  (pass_write_index),
+        .write_data  (pass_next_runs),
         .read_enable (is_oper && fetch),
         .read_addr   (fetch_index),
         .read_data   (runs_read[b])
     );
   end
+
+  // The run sum reads the admin RAM's output, so it is split in halves and the high half is
+  // formed for both carries, which keeps one 16-bit carry chain behind the RAM.
+  localparam int RUN_LOW_W = 16;
+  localparam int RUN_HIGH_W = RUN_W - RUN_LOW_W;
+
+  function automatic logic [RUN_W:0] run_sum(input logic [RUN_W-1:0] length,
+                                             input logic [INTERVAL_W-1:0] interval);
+    logic [     RUN_W-1:0] addend;
+    logic [   RUN_LOW_W:0] low;
+    logic [RUN_HIGH_W:0] high;
+    logic [RUN_HIGH_W:0] high_carry;
+    addend = RUN_W'(interval);
+    low = {1'b0, length[RUN_LOW_W-1:0]} + {1'b0, addend[RUN_LOW_W-1:0]};
+    high = {1'b0, length[RUN_W-1:RUN_LOW_W]} + {1'b0, addend[RUN_W-1:RUN_LOW_W]};
+    high_carry = {1'b0, length[RUN_W-1:RUN_LOW_W]} + {1'b0, addend[RUN_W-1:RUN_LOW_W]} + 1'b1;
+    return {low[RUN_LOW_W] ? high_carry : high, low[RUN_LOW_W-1:0]};
+  endfunction
+
+  // a time sum in halves, the upper half ready for both carries
+  localparam int TIME_LOW_W = TIME_W / 2;
+  localparam int TIME_HIGH_W = TIME_W - TIME_LOW_W;
+
+  function automatic logic signed [TIME_W-1:0] split_sum(input logic signed [TIME_W-1:0] first,
+                                                         input logic signed [TIME_W-1:0] second);
+    logic [   TIME_LOW_W:0] low;
+    logic [TIME_HIGH_W-1:0] high;
+    logic [TIME_HIGH_W-1:0] high_carry;
+    low = {1'b0, first[TIME_LOW_W-1:0]} + {1'b0, second[TIME_LOW_W-1:0]};
+    high = first[TIME_W-1:TIME_LOW_W] + second[TIME_W-1:TIME_LOW_W];
+    high_carry = first[TIME_W-1:TIME_LOW_W] + second[TIME_W-1:TIME_LOW_W] + 1'b1;
+    return {low[TIME_LOW_W] ? high_carry : high, low[TIME_LOW_W-1:0]};
+  endfunction
 
   // runs of an entry from the runs of the entry after it
   function automatic gate_run_t run_of(input logic open, input logic first, input logic next_open,
@@ -186,7 +221,7 @@ module nt_gate_list
                                        input gate_run_t next_run);
     gate_run_t           result;
     logic      [RUN_W:0] sum;
-    sum = {1'b0, next_run.length} + (RUN_W + 1)'(interval);
+    sum = run_sum(next_run.length, interval);
     result = '0;
     if (open) begin
       if (first || (next_open && next_run.infinite)) begin
@@ -216,32 +251,35 @@ module nt_gate_list
       head.first_run[c].infinite = entry.states[c] && runs[c].infinite;
       head.first_run[c].left = entry.states[c] ? TIME_W'(runs[c].length) : '0;
       head.cycle_run[c].infinite = head.first_run[c].infinite;
-      head.cycle_run[c].left = head.first_run[c].left + TIME_W'(cycle_time);
+      head.cycle_run[c].left = split_sum(head.first_run[c].left, TIME_W'(cycle_time));
     end
     return head;
   endfunction
 
-  // a close time plus an addend, less the next step, as one sum; an infinite time's count is
-  // never read
+  // a close time plus an addend, less the next step; an infinite time's count is never read
   function automatic time_left_t step_sum(input time_left_t close_time,
                                           input logic signed [TIME_W-1:0] add,
                                           input logic [STEP_W-1:0] less);
     time_left_t result;
     result.infinite = close_time.infinite;
-    result.left = close_time.left + add - TIME_W'(less);
+    result.left = sum_less_step(close_time.left, add, less);
     return result;
   endfunction
 
-  // install pass, last entry first; the head of the list is formed a cycle after entry 0
+  // Install pass, last entry first. Each entry and its runs are registered before the bank write,
+  // so the run sum never meets the RAM's input setup. The head of the list is formed, and entry 0
+  // written, a cycle after entry 0 is read.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pass_active <= 1'b0;
       pass_data   <= 1'b0;
+      pass_write  <= 1'b0;
       pass_head   <= 1'b0;
       pass_done   <= 1'b0;
     end else begin
-      pass_data <= pass_grant;
-      pass_head <= pass_data && pass_data_index == '0;
+      pass_data  <= pass_grant;
+      pass_write <= pass_data;
+      pass_head  <= pass_data && pass_data_index == '0;
       if (config_change) begin
         pass_active <= 1'b1;
         pass_done   <= 1'b0;
@@ -268,7 +306,8 @@ module nt_gate_list
       pass_first <= 1'b0;
       pass_next_runs <= pass_runs;
       pass_next_open <= pass_entry.states;
-      pass_head_entry <= pass_entry;
+      pass_held_entry <= pass_entry;
+      pass_write_index <= pass_data_index;
     end
   end
 
@@ -341,8 +380,9 @@ module nt_gate_list
   logic signed  [     TIME_W-1:0]             start_offset;
   logic                                       hold_next;
 
-  // Every close register takes one sum: a time selected from registers, an addend selected the
-  // same way and the next step, so no more than one carry chain follows the list's decisions.
+  // Every close register takes one sum of a time and an addend, each selected from registers, so
+  // no more than one carry chain follows the list's decisions. The late next step meets only the
+  // low bits and the select of the high bits (sum_less_step).
   logic signed  [     TIME_W-1:0]             cycle_next_close_add;
   logic         [NUM_CLASSES-1:0][TIME_W-1:0] swap_close_add;
   logic         [NUM_CLASSES-1:0][TIME_W-1:0] swap_cycle_close_add;
@@ -480,8 +520,8 @@ module nt_gate_list
     end
   end
 
-  // close of every class that opens with the prefetched entry, ready for the entry change: the
-  // runs are registered after the bank read, so the time left, the run and the step are one sum
+  // close of every class that opens with the prefetched entry, ready for the entry change; the
+  // runs are registered after the bank read
   class_times_t entry_close_step_next;
 
   always_comb begin
@@ -492,7 +532,7 @@ module nt_gate_list
       run = fetch_late ? TIME_W'(next_runs[c].length) : '0;
       entry_close_step_next[c].infinite = fetch_late ? next_runs[c].infinite
           : entry_close_step[c].infinite;
-      entry_close_step_next[c].left = base + run - TIME_W'(step_next);
+      entry_close_step_next[c].left = sum_less_step(base, run, step_next);
     end
   end
 
@@ -590,10 +630,10 @@ module nt_gate_list
       swap <= fire;
       fetch <= 1'b0;
 
-      entry_step <= entry_base + entry_add - TIME_W'(step_next);
-      cycle_step <= cycle_base + cycle_add - TIME_W'(step_next);
-      swap_step <= swap_base - TIME_W'(swap_less) - TIME_W'(step_next);
-      restart_step <= restart_base - TIME_W'(restart_less) - TIME_W'(step_next);
+      entry_step <= sum_less_step(entry_base, entry_add, step_next);
+      cycle_step <= sum_less_step(cycle_base, cycle_add, step_next);
+      swap_step <= sum_less_step(swap_base, -signed'(TIME_W'(swap_less)), step_next);
+      restart_step <= sum_less_step(restart_base, -signed'(TIME_W'(restart_less)), step_next);
 
       if (start_list) begin
         index <= '0;
@@ -676,7 +716,7 @@ module nt_gate_list
       oper_head <= pend_head;
     end
     if (pass_head) begin
-      pend_head <= head_of(pass_head_entry, pass_next_runs, pend.cycle_time);
+      pend_head <= head_of(pass_held_entry, pass_next_runs, pend.cycle_time);
     end
   end
 

@@ -21,18 +21,21 @@ module nt_gate_start
   localparam logic [NS_W-1:0] NS_PER_SEC = NS_W'(1_000_000_000);
   localparam logic signed [TIME_W-1:0] LEAD = TIME_W'(START_LEAD_NS);
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     IDLE,
     SNAP,
     DIFF,
     SEC_WEIGHT,
     SEC_BITS,
     NS_BITS,
+    TOTAL,
+    PHASE,
     FINISH
   } state_t;
 
   state_t                       state;
   logic        [     SEC_W-1:0] target_sec;
+  logic        [       SEC_W:0] target_sec_up;
   logic        [      NS_W-1:0] target_ns;
   logic        [     SEC_W-1:0] diff_sec;
   logic        [      NS_W-1:0] diff_ns;
@@ -42,6 +45,8 @@ module nt_gate_start
   logic        [     REM_W-1:0] ns_rem;
   logic signed [    TIME_W-1:0] elapsed;
   logic signed [    TIME_W-1:0] ahead;
+  logic        [     REM_W-1:0] total;
+  logic        [     REM_W-1:0] phase;
   logic                         future;
   logic        [INTERVAL_W-1:0] period;
 
@@ -55,15 +60,30 @@ module nt_gate_start
   assign lead_carry = !lead_ns_wrapped[NS_W];
 
   // target minus base, normalized
-  logic signed [SEC_W:0] sub_sec;
-  logic signed [ NS_W:0] sub_ns;
-  logic signed [SEC_W:0] norm_sec;
-  logic        [ NS_W:0] norm_ns;
+  logic signed [ SEC_W:0] sub_sec;
+  logic signed [  NS_W:0] sub_ns;
+  logic signed [ SEC_W:0] norm_sec;
+  logic        [NS_W-1:0] norm_ns;
 
   assign sub_sec  = signed'({1'b0, target_sec}) - signed'({1'b0, base_sec});
   assign sub_ns   = signed'({1'b0, target_ns}) - signed'({1'b0, base_ns});
   assign norm_sec = sub_ns[NS_W] ? sub_sec - 1 : sub_sec;
-  assign norm_ns  = sub_ns[NS_W] ? unsigned'(sub_ns) + {1'b0, NS_PER_SEC} : unsigned'(sub_ns);
+  assign norm_ns = NS_W'(sub_ns[NS_W] ? unsigned'(sub_ns) + {1'b0, NS_PER_SEC}
+      : unsigned'(sub_ns));
+
+  // A base under two seconds ahead lies 1 s or 2 s less norm_ns away. The three sums that can
+  // give are formed from registers side by side, and a difference of exactly one second is found
+  // by equality compares of the seconds, not from their difference.
+  logic                     sec_one_short;
+  logic signed [TIME_W-1:0] ahead_zero;
+  logic signed [TIME_W-1:0] ahead_one;
+  logic signed [TIME_W-1:0] ahead_two;
+
+  assign sec_one_short = sub_ns[NS_W] ? base_sec == target_sec
+      : {1'b0, base_sec} == target_sec_up;
+  assign ahead_zero = TIME_W'(base_ns) - TIME_W'(target_ns);
+  assign ahead_one = TIME_W'(base_ns) - TIME_W'(target_ns) + TIME_W'(NS_PER_SEC);
+  assign ahead_two = TIME_W'(base_ns) - TIME_W'(target_ns) + TIME_W'(2 * 1_000_000_000);
 
   // one remainder step: r = 2r + add, reduced below the period
   function automatic logic [REM_W-1:0] reduce_step(input logic [REM_W-1:0] remainder,
@@ -83,13 +103,22 @@ module nt_gate_start
     return REM_W'(sum);
   endfunction
 
-  logic [REM_W-1:0] total_rem;
-  logic [REM_W-1:0] total_wrapped;
-  logic [REM_W-1:0] phase;
+  // phase to the next cycle start, from the remainder of both passes; both of its reductions are
+  // formed side by side
+  logic             total_over;
+  logic [REM_W-1:0] phase_next;
 
-  assign total_rem = sec_rem + ns_rem;
-  assign total_wrapped = (total_rem >= REM_W'(period)) ? total_rem - REM_W'(period) : total_rem;
-  assign phase = (total_wrapped == '0) ? '0 : REM_W'(period) - total_wrapped;
+  assign total_over = total >= REM_W'(period);
+
+  always_comb begin
+    if (total == '0 || total == REM_W'(period)) begin
+      phase_next = '0;
+    end else if (total_over) begin
+      phase_next = (REM_W'(period) << 1) - total;
+    end else begin
+      phase_next = REM_W'(period) - total;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -114,7 +143,9 @@ module nt_gate_start
           end
           SEC_WEIGHT: if (bit_index == '0) state <= SEC_BITS;
           SEC_BITS: if (bit_index == '0) state <= NS_BITS;
-          NS_BITS: if (bit_index == '0) state <= FINISH;
+          NS_BITS: if (bit_index == '0) state <= TOTAL;
+          TOTAL: state <= PHASE;
+          PHASE: state <= FINISH;
           FINISH: begin
             state <= IDLE;
             done  <= 1'b1;
@@ -129,6 +160,7 @@ module nt_gate_start
     case (state)
       SNAP: begin
         target_sec <= now.sec + SEC_W'(lead_carry);
+        target_sec_up <= {1'b0, now.sec} + (lead_carry ? (SEC_W + 1)'(2) : (SEC_W + 1)'(1));
         target_ns <= lead_carry ? lead_ns_wrapped[NS_W-1:0] : lead_ns[NS_W-1:0];
         elapsed <= TIME_W'(step);
         period <= cycle_time;
@@ -136,10 +168,13 @@ module nt_gate_start
       DIFF: begin
         elapsed <= elapsed + TIME_W'(step);
         diff_sec <= SEC_W'(norm_sec);
-        diff_ns <= norm_ns[NS_W-1:0];
+        diff_ns <= norm_ns;
         future <= norm_sec < 0;
-        ahead <= (norm_sec == -1) ? TIME_W'(NS_PER_SEC) - TIME_W'(norm_ns)
-            : TIME_W'(2 * 1_000_000_000) - TIME_W'(norm_ns);
+        if (sec_one_short) begin
+          ahead <= sub_ns[NS_W] ? ahead_zero : ahead_one;
+        end else begin
+          ahead <= sub_ns[NS_W] ? ahead_one : ahead_two;
+        end
         bit_index <= 6'(NS_W - 1);
         weight <= '0;
         sec_rem <= '0;
@@ -159,6 +194,14 @@ module nt_gate_start
         elapsed <= elapsed + TIME_W'(step);
         ns_rem <= reduce_step(ns_rem, REM_W'(diff_ns[bit_index[4:0]]), period);
         bit_index <= bit_index - 1'b1;
+      end
+      TOTAL: begin
+        elapsed <= elapsed + TIME_W'(step);
+        total   <= sec_rem + ns_rem;
+      end
+      PHASE: begin
+        elapsed <= elapsed + TIME_W'(step);
+        phase   <= phase_next;
       end
       FINISH: begin
         start_left <= (future ? ahead : TIME_W'(phase)) + LEAD - elapsed - TIME_W'(step);

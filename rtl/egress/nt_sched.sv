@@ -10,6 +10,8 @@ module nt_sched
     input  logic                      link_fault,
     input  logic    [NUM_CLASSES-1:0] class_ready,
     input  logic    [NUM_CLASSES-1:0] class_eligible,
+    input  logic    [NUM_CLASSES-1:0] express_held,
+    input  logic    [NUM_CLASSES-1:0] preemptable_held,
     output logic                      pop_valid,
     output tclass_t                   pop_class,
     output logic                      pop_commit,
@@ -17,6 +19,8 @@ module nt_sched
     input  logic    [            1:0] want_frame,
     input  logic    [            1:0] want_discard,
     input  logic    [            1:0] take_pick,
+    input  logic    [            1:0] flushing,
+    input  logic                      return_busy,
     output logic    [            1:0] load,
     output desc_t                     load_desc,
     output tclass_t                   load_class,
@@ -46,18 +50,24 @@ module nt_sched
 
   logic [NUM_CLASSES-1:0] ready;
 
+  // A class is picked for one reader only while the other holds none of its frames, which
+  // matters only after a change of PREEMPT_CLASSES. Otherwise a frame handed back by one reader
+  // could link to a frame that the other has already sent.
   assign ready = class_ready & class_eligible;
-  assign express_ready = HAS_PREEMPTABLE ? ready & ~preemptable_classes : ready;
-  assign preemptable_ready = HAS_PREEMPTABLE ? ready & preemptable_classes : '0;
+  assign express_ready = HAS_PREEMPTABLE ? ready & ~preemptable_classes & ~preemptable_held : ready;
+  assign preemptable_ready = HAS_PREEMPTABLE ? ready & preemptable_classes & ~express_held : '0;
 
   // A reader may ask while the frame ahead of it waits for its MAC. Its pick then takes effect
   // only if the MAC took that frame's sop beat in the pick cycle, and otherwise the reader asks
-  // again. A reader whose pick took effect still shows its request until the load lands.
+  // again. A reader whose pick took effect still shows its request until the load lands. A
+  // reader that is handing its frames back takes nothing, and while the frames go back to the
+  // queue no class is picked, so that every pick sees the heads they restore.
   logic [1:0] committed;
 
-  assign committed = picked & ({2{load_discard}} | take_pick);
+  assign committed = picked & ~flushing & ({2{load_discard}} | take_pick);
   assign pop_commit = committed != '0;
-  assign can_take = (link_fault ? want_discard : want_frame) & ~committed & {2{tx_enable}};
+  assign can_take = (link_fault ? want_discard : want_frame) & ~committed
+      & {2{tx_enable && !return_busy}};
 
   assign pick_express = can_take[EXPRESS] && express_ready != '0;
   assign pick_preemptable = !pick_express && can_take[PREEMPTABLE] && preemptable_ready != '0;

@@ -103,10 +103,24 @@ package nt_sched_pkg;
     return result;
   endfunction
 
+  // A sum less the step of the next cycle, which comes late from the time base. The sum and the
+  // sum less 2^STEP_W are formed without the step, and the borrow of the low bits selects.
+  function automatic logic signed [TIME_W-1:0] sum_less_step(input logic signed [TIME_W-1:0] base,
+                                                             input logic signed [TIME_W-1:0] add,
+                                                             input logic [STEP_W-1:0] step);
+    logic [       TIME_W-1:0] sum;
+    logic [TIME_W-STEP_W-1:0] high_borrowed;
+    logic [         STEP_W:0] low;
+    sum = base + add;
+    high_borrowed = (TIME_W - STEP_W)'((base + add - (TIME_W'(1) << STEP_W)) >> STEP_W);
+    low = {1'b0, sum[STEP_W-1:0]} - {1'b0, step};
+    return {low[STEP_W] ? high_borrowed : sum[TIME_W-1:STEP_W], low[STEP_W-1:0]};
+  endfunction
+
   function automatic time_left_t time_step(input time_left_t value, input logic [STEP_W-1:0] step);
     time_left_t result;
     result.infinite = value.infinite;
-    result.left = value.infinite ? value.left : value.left - TIME_W'(step);
+    result.left = value.infinite ? value.left : sum_less_step(value.left, '0, step);
     return result;
   endfunction
 

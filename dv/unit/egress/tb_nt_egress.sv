@@ -5,6 +5,8 @@ module tb_nt_egress;
   parameter int RANDOM_FRAMES = 3000;
   // runs the strip scenario alone, which the other scenarios leave out for run time
   parameter bit STRIP_ONLY = 1'b0;
+  // runs the third-cell scenario alone, with random R-TAG edits and then every R-TAG kept
+  parameter bit THIRD_ONLY = 1'b0;
 
   localparam int NUM_BANKS = NUM_PORTS / 2;
   localparam int NUM_CHANNELS = 2 * NUM_PORTS + 1;
@@ -29,6 +31,14 @@ module tb_nt_egress;
   localparam int IDLE_WAIT = 24;
   // frames a port queues for each size of the strip scenario
   localparam int STRIP_FRAMES = 40;
+  // frames picked behind only at their start
+  localparam int SHORT_FRAME_CELLS = 4;
+  // frames a line queues in each round of the third-cell, boundary and pop gap scenarios, and
+  // fresh frames sent to the idle port in each pop gap round
+  localparam int THIRD_FRAMES = 8;
+  localparam int BOUNDARY_FRAMES = 40;
+  localparam int POP_GAP_FRAMES = 40;
+  localparam int POP_GAP_FRESH = 24;
 
   // one frame and its copies
   class frame_c;
@@ -240,8 +250,10 @@ module tb_nt_egress;
   bit          allow_skips;
   // edit overrides of the R-TAG scenarios
   bit          strip_all;
-  bit          strip_allowance = 1'b1;
+  bit          rtag_kept;
+  int unsigned stripped_measured;
   int unsigned stripped_allowed;
+  bit          strip_allowance = 1'b1;
   bit          stack_test;
   bit          stack_rtag_in;
   bit          stack_insert;
@@ -283,6 +295,7 @@ module tb_nt_egress;
     // an S-tag and a C-tag in a quarter of the frames without a C-tag at byte 12, so that a push
     // leaves three tags ahead of the R-TAG
     stacked = !f.desc.edit.tagged_in && $urandom_range(3) == 0;
+    if (rtag_kept) f.desc.edit.rtag_strip = '0;
     if (strip_all) begin
       f.desc.edit.no_edit = 1'b0;
       f.desc.edit.rtag_in = 1'b1;
@@ -460,6 +473,68 @@ module tb_nt_egress;
     end
   end
 
+  // Read figures of the directed scenarios, from the readers' own signals: the urgent grants of a
+  // frame's third cell counted to the beat in which its editor first needs the cell (one beat
+  // before its first word when the tag is popped), and the rank of every last cell at its grant.
+  localparam int MIN_WORDS_AHEAD = 4;
+  localparam int NO_FIGURE = 1_000_000;
+  int unsigned third_grants      [2];
+  int          third_fewest      [2];
+  int unsigned third_at_limit    [2];
+  int unsigned last_grants;
+  int          last_fewest_rank;
+
+  function automatic void clear_read_figures();
+    for (int p = 0; p < 2; p++) begin
+      third_grants[p] = 0;
+      third_fewest[p] = NO_FIGURE;
+      third_at_limit[p] = 0;
+    end
+    last_grants = 0;
+    last_fewest_rank = NO_FIGURE;
+  endfunction
+
+  for (genvar r = 0; r < NUM_CHANNELS; r++) begin : g_read_figures
+    always @(posedge clk) begin
+      if (rst_n) begin
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          if (dut.g_channel[r].u_reader.grant[b] && !dut.g_channel[r].u_reader.read_discard
+              && dut.g_channel[r].u_reader.frame_count != 2'd0
+              && dut.g_channel[r].u_reader.read_base == dut.g_channel[r].u_reader.frame_entry[0].base
+              && dut.g_channel[r].u_reader.req_key[b][KEY_W-1-:2] == 2'b01) begin
+            automatic int popped = int'(dut.g_channel[r].u_reader.head_pop);
+            automatic int need = 4 * int'(dut.g_channel[r].u_reader.read_distance[b])
+                - int'(dut.g_channel[r].u_reader.word_index[1:0]) - popped;
+            automatic int rank = int'(dut.g_channel[r].u_reader.req_key[b][KEY_W-3:1]);
+            if (dut.g_channel[r].u_reader.next_cell[b] == 2) begin
+              third_grants[popped]++;
+              if (need < third_fewest[popped]) third_fewest[popped] = need;
+              if (need == MIN_WORDS_AHEAD) third_at_limit[popped]++;
+            end
+            if (dut.g_channel[r].u_reader.last_cell[b] && !dut.g_channel[r].u_reader.start_cell[b]) begin
+              last_grants++;
+              if (rank < last_fewest_rank) last_fewest_rank = rank;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  function automatic string figure(int value);
+    return value == NO_FIGURE ? "none" : $sformatf("%0d", value);
+  endfunction
+
+  function automatic void report_read_figures(string name);
+    $display(
+        "%s: third cells %0d urgent grants, fewest %s words ahead of the editor's need, %0d at %0d; popped %0d, fewest %s, %0d at %0d",
+        name, third_grants[0], figure(third_fewest[0]), third_at_limit[0], MIN_WORDS_AHEAD,
+        third_grants[1], figure(third_fewest[1]), third_at_limit[1], MIN_WORDS_AHEAD);
+    $display(
+        "%s: last cells %0d urgent grants, fewest rank %s (%0d leaves a stripped frame a cycle)",
+        name, last_grants, figure(last_fewest_rank), MIN_WORDS_AHEAD);
+  endfunction
+
   // collection and checks
   byte unsigned                       expect_bytes [NUM_CHANNELS] [$];
   int unsigned                        byte_pos     [NUM_CHANNELS];
@@ -474,6 +549,7 @@ module tb_nt_egress;
   bit              [NUM_CHANNELS-1:0] gap_armed;
   longint unsigned                    gap_eop      [NUM_CHANNELS];
   int unsigned                        gap_limit    [NUM_CHANNELS];
+  int unsigned                        gap_cells    [NUM_CHANNELS];
   int unsigned                        gap_count;
   int unsigned                        gap_late;
   int unsigned                        worst_gap;
@@ -660,6 +736,7 @@ module tb_nt_egress;
             copies_sent++;
             gap_armed[r] = check_gap && !allow_skips && next_waiting[r] && !frame_held[r];
             gap_eop[r]   = cycle;
+            gap_cells[r] = frames[current_id[r]].cells;
             gap_limit[r] = EOP_TO_SOP_LIMIT;
             if (expect_bytes[r].size() < MIN_FRAME_BYTES) begin
               gap_limit[r] += (MIN_FRAME_BYTES - 1) / WORD_BYTES
@@ -701,11 +778,14 @@ module tb_nt_egress;
         if (gap_armed[r] && cycle > gap_eop[r] && tx.valid[r] && tx.sop[r]) begin
           automatic int gap = int'(cycle - gap_eop[r]);
           automatic edit_t next_edit = tx.meta[r].edit;
+          automatic bit stripped = channel_dest(r) != HOST_PORT && !next_edit.no_edit
+              && !next_edit.rtag_insert[channel_dest(r)] && next_edit.rtag_strip[channel_dest(r)];
           gap_armed[r] = 1'b0;
-          // A frame to be stripped can leave the R-TAG stage one beat late (known issues, Line rate
-          // with R-TAG strip); only the strip scenario holds it to the plain limit.
-          if (strip_allowance && channel_dest(r) != HOST_PORT && !next_edit.no_edit &&
-              !next_edit.rtag_insert[channel_dest(r)] && next_edit.rtag_strip[channel_dest(r)]) begin
+          if (stripped) stripped_measured++;
+          // A stripped frame behind a frame of up to four cells, which is picked only once that
+          // frame starts, can be a cycle late (known issues, Transmit gap after a short last
+          // cell); the strip and third-cell scenarios hold it to the plain limit.
+          if (stripped && strip_allowance && gap_cells[r] <= SHORT_FRAME_CELLS) begin
             gap_limit[r] += 1;
             stripped_allowed++;
           end
@@ -717,16 +797,18 @@ module tb_nt_egress;
           if (gap > gap_limit[r]) begin
             gap_late++;
             fail($sformatf(
-                 "channel %0d: queued frame offers its sop %0d cycles after the eop (limit %0d)",
+                 "channel %0d: queued frame offers its sop %0d cycles after the eop (limit %0d), R-TAG stripped %0b",
                  r,
                  gap,
-                 gap_limit[r]
+                 gap_limit[r],
+                 stripped
                  ));
           end
         end
       end
     end
   end
+
 
   // credits and counter events
   always @(posedge clk) begin
@@ -833,6 +915,17 @@ module tb_nt_egress;
   endfunction
 
   // waits until every queued copy has left (or been dropped), then checks the books
+  // enable the held ports one after another, stagger cycles apart
+  task automatic release_staggered(int stagger);
+    for (int r = 0; r < NUM_CHANNELS; r++) last_sop[r] = cycle;
+    for (int q = 0; q < MAX_DEST; q++) begin
+      if (dest_exists(q)) begin
+        cfg.port[q].tx_enable = 1'b1;
+        wait_cycles(stagger);
+      end
+    end
+  endtask
+
   task automatic drain(string name, bit expect_leftover);
     int waited = 0;
     int quiet = 0;
@@ -1291,12 +1384,110 @@ module tb_nt_egress;
   // cell a beat sooner than its words ahead, and the third cell of a four-port frame is granted
   // at the end of its wait.
   task automatic scenario_pop();
+    clear_read_figures();
     force_pop = 1'b1;
     scenario_worst();
     scenario_aligned();
     force_pop = 1'b0;
+    report_read_figures("pop");
     $display("pop: worst and aligned with every tag popped, %0d underruns, worst wait of a sending reader %0d cycles",
              underruns, worst_urgent_wait);
+  endtask
+
+  // Three-cell frames back to back on every line, the n-th frame of every line with its first
+  // cell in bank n, so that the third cells, urgent from the sop in the four-port build, meet at
+  // one bank and every line's next frame waits for the grant of such a last cell. The lines start
+  // together and then one to seven cycles apart, for every length of the last cell, without and
+  // with a popped tag, every frame keeping its R-TAG or with random R-TAG edits.
+  task automatic scenario_third_cells(bit mixed);
+    string name = mixed ? "third cells mixed" : "third cells";
+    configure(1'b0);
+    clear_read_figures();
+    rtag_kept = !mixed;
+    strip_allowance = 1'b0;
+    for (int popped = 0; popped < 2; popped++) begin
+      force_pop = popped[0];
+      for (int words = 1; words <= CELL_BYTES / WORD_BYTES; words++) begin
+        for (int stagger = 0; stagger < 8; stagger++) begin
+          for (int q = 0; q < MAX_DEST; q++) cfg.port[q].tx_enable = 1'b0;
+          for (int n = 0; n < THIRD_FRAMES; n++) begin
+            for (int q = 0; q < MAX_DEST; q++) begin
+              if (dest_exists(q)) begin
+                new_and_enqueue(2 * CELL_BYTES + WORD_BYTES * words - 4, n % NUM_BANKS,
+                                port_mask_t'(1) << q, 7);
+              end
+            end
+          end
+          release_staggered(stagger);
+          drain(name, 1'b0);
+        end
+      end
+    end
+    force_pop = 1'b0;
+    rtag_kept = 1'b0;
+    strip_allowance = 1'b1;
+    report_read_figures(name);
+  endtask
+
+  // Every line sends frames whose first cell lies in the bank of the last cell of the frame
+  // before, and whose last cell holds one word, so that at every frame boundary a line asks the
+  // bank it has just been served by again with the next frame's first cell. The lines start
+  // together and then one to three cycles apart.
+  task automatic scenario_boundary();
+    int bank[MAX_DEST];
+    configure(1'b0);
+    clear_read_figures();
+    for (int stagger = 0; stagger < 4; stagger++) begin
+      for (int q = 0; q < MAX_DEST; q++) begin
+        cfg.port[q].tx_enable = 1'b0;
+        bank[q] = q % NUM_BANKS;
+      end
+      for (int n = 0; n < BOUNDARY_FRAMES; n++) begin
+        for (int q = 0; q < MAX_DEST; q++) begin
+          if (dest_exists(q)) begin
+            int cells = $urandom_range(3, 9);
+            new_and_enqueue(CELL_BYTES * (cells - 1) + $urandom_range(1, WORD_BYTES), bank[q],
+                            port_mask_t'(1) << q, 7);
+            bank[q] = (bank[q] + cells - 1) % NUM_BANKS;
+          end
+        end
+      end
+      release_staggered(stagger);
+      drain("boundary", 1'b0);
+    end
+    report_read_figures("boundary");
+  endtask
+
+  // Frames with a popped tag and a short last cell back to back on every line but the last, while
+  // the idle last port is sent a fresh frame whenever its line has been idle long enough, so that
+  // its first-rank reads pass the first reads of the frames that follow a popped one.
+  task automatic scenario_pop_gap();
+    int idle_port = NUM_PORTS - 1;
+    configure(1'b0);
+    clear_read_figures();
+    force_pop = 1'b1;
+    for (int round = 0; round < 2; round++) begin
+      for (int q = 0; q < MAX_DEST; q++) cfg.port[q].tx_enable = 1'b0;
+      cfg.port[idle_port].tx_enable = 1'b1;
+      for (int n = 0; n < POP_GAP_FRAMES; n++) begin
+        for (int q = 0; q < MAX_DEST; q++) begin
+          if (dest_exists(q) && q != idle_port) begin
+            new_and_enqueue(CELL_BYTES * $urandom_range(2, 8) + $urandom_range(1, WORD_BYTES),
+                            $urandom_range(NUM_BANKS - 1), port_mask_t'(1) << q, 7);
+          end
+        end
+      end
+      for (int r = 0; r < NUM_CHANNELS; r++) last_sop[r] = cycle;
+      for (int q = 0; q < MAX_DEST; q++) cfg.port[q].tx_enable = 1'b1;
+      for (int n = 0; n < POP_GAP_FRESH; n++) begin
+        wait_cycles(IDLE_WAIT + $urandom_range(round * 8));
+        new_and_enqueue(MIN_FRAME_BYTES + $urandom_range(round * 40), $urandom_range(NUM_BANKS - 1),
+                        port_mask_t'(1) << idle_port, 7);
+      end
+      drain("pop gap", 1'b0);
+    end
+    force_pop = 1'b0;
+    report_read_figures("pop gap");
   endtask
 
   // reset in the middle of traffic: the clear runs again and traffic passes afterwards
@@ -1359,7 +1550,9 @@ module tb_nt_egress;
       end
       drop_events[q] = 0;
     end
-    if (!$value$plusargs("scenario=%s", scenario)) scenario = STRIP_ONLY ? "strip" : "all";
+    if (!$value$plusargs("scenario=%s", scenario)) begin
+      scenario = STRIP_ONLY ? "strip" : THIRD_ONLY ? "third" : "all";
+    end
     trace = $test$plusargs("trace");
     check_gap = 1'b1;
     repeat (4) @(negedge clk);
@@ -1374,6 +1567,7 @@ module tb_nt_egress;
       end
     end
     $display("init: clear_done after %0d cycles (limit %0d)", init_cycles, INIT_CYCLES);
+    clear_read_figures();
 
     if (scenario == "all" || scenario == "latency") scenario_latency();
     if (scenario == "all" || scenario == "fill") begin
@@ -1390,16 +1584,36 @@ module tb_nt_egress;
     if (scenario == "all" || scenario == "link") scenario_link_fault();
     if (scenario == "all" || scenario == "aligned") scenario_aligned();
     if (scenario == "all" || scenario == "pop") scenario_pop();
+    if (scenario == "third") begin
+      scenario_third_cells(1'b1);
+      scenario_third_cells(1'b0);
+    end
+    if (scenario == "all" || scenario == "boundary") scenario_boundary();
+    if (scenario == "all" || scenario == "popgap") scenario_pop_gap();
     if (scenario == "all" || scenario == "reset") scenario_reset();
 
     $display(
-        "eop to sop: %0d queued frames after an eop, worst %0d cycles (limit %0d, one more for %0d stripped frames), %0d late",
-        gap_count, worst_gap, EOP_TO_SOP_LIMIT, stripped_allowed, gap_late);
+        "eop to sop: %0d queued frames after an eop, worst %0d cycles (limit %0d, one more for %0d stripped frames behind frames of up to %0d cells), %0d of them stripped, %0d late",
+        gap_count, worst_gap, EOP_TO_SOP_LIMIT, stripped_allowed, SHORT_FRAME_CELLS,
+        stripped_measured, gap_late);
     if (errors != 0) $fatal(1, "tb_nt_egress: %0d errors", errors);
     $display(
         "tb_nt_egress: %0d ports, %0d copies enqueued, %0d sent, %0d credits, %0d cells freed, PASS",
         NUM_PORTS, copies_enqueued, copies_sent, credit_events, cells_freed);
     $finish;
   end
+
+  // fill of the FIFOs of cells read before their frame started, printed at the finish
+  int unsigned defer_fill;
+
+  for (genvar r = 0; r < NUM_CHANNELS; r++) begin : g_defer_fill
+    always @(posedge clk) begin
+      if (rst_n && 32'(dut.g_channel[r].u_defer.count) > defer_fill) begin
+        defer_fill = 32'(dut.g_channel[r].u_defer.count);
+      end
+    end
+  end
+
+  final $display("deferred count FIFO fill at most %0d of 16", defer_fill);
 
 endmodule

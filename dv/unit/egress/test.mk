@@ -1,6 +1,6 @@
 # the full-load, pop and strip scenarios run for several minutes on a loaded machine
 EGRESS_CHECKS = $(addprefix $(RTL_DIR)/check/nt_egress_,check.sv queue_check.sv read_check.sv \
-  count_check.sv reader_check.sv bind.sv) $(addprefix $(RTL_DIR)/check/nt_,sched_check.sv \
+  count_check.sv reader_check.sv return_check.sv defer_check.sv bind.sv) $(addprefix $(RTL_DIR)/check/nt_,sched_check.sv \
   gate_check.sv sched_pick_check.sv sched_bind.sv)
 
 egress_TOP = tb_nt_egress
@@ -37,3 +37,18 @@ egress_strip_4p_FILES = $(egress_FILES)
 egress_strip_4p_FLAGS = $(egress_4p_FLAGS) -GSTRIP_ONLY=1
 egress_strip_4p_TIMEOUT = 1800
 $(eval $(call unit_test,egress_strip_4p))
+
+# the third-cell scenario, with random R-TAG edits and then every R-TAG kept, which meets a late
+# sop behind a three-cell frame in the four-port build and behind aligned first cells in the
+# eight-port build
+egress_third_4p_TOP = $(egress_TOP)
+egress_third_4p_FILES = $(egress_FILES)
+egress_third_4p_FLAGS = $(egress_4p_FLAGS) -GTHIRD_ONLY=1
+egress_third_4p_TIMEOUT = 1800
+$(eval $(call unit_test,egress_third_4p))
+
+egress_third_TOP = $(egress_TOP)
+egress_third_FILES = $(egress_FILES)
+egress_third_FLAGS = $(egress_FLAGS) -GTHIRD_ONLY=1
+egress_third_TIMEOUT = 1800
+$(eval $(call unit_test,egress_third))

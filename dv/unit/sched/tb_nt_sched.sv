@@ -423,6 +423,11 @@ module tb_nt_sched;
         automatic int e = 2 * p;
         automatic int r = -1;
         if (overrun_events < 32'hFFFF_FFFF && cnt_ev[p].inc[CNT_TX_OVERRUN]) overrun_events++;
+        // a sop offered without its permit, whether the line is free or busy, since such a frame
+        // goes back to its queue
+        for (int m = 0; m < 2; m++) begin
+          if (tx.valid[e+m] && tx.sop[e+m] && !tx.start_ok[e+m]) permit_refusals++;
+        end
         if (active_channel[p] >= 0) begin
           automatic int a = active_channel[p];
           if (tx.valid[a] && mac_ready[a]) begin
@@ -447,9 +452,6 @@ module tb_nt_sched;
         end else if (gap[p] > 0) begin
           gap[p]--;
         end else begin
-          for (int m = 0; m < 2; m++) begin
-            if (tx.valid[e+m] && tx.sop[e+m] && !tx.start_ok[e+m]) permit_refusals++;
-          end
           if (tx.valid[e] && tx.sop[e] && tx.start_ok[e]) begin
             r = e;
           end else if (tx.valid[e+1] && tx.sop[e+1] && tx.start_ok[e+1] && !hold_request[p]) begin
@@ -469,6 +471,17 @@ module tb_nt_sched;
 
   // host channel always ready
   initial mac_ready[2*NUM_PORTS] = 1'b1;
+
+  // fill of the FIFOs of cells read before their frame started
+  int unsigned defer_fill;
+
+  for (genvar r = 0; r < NUM_CHANNELS; r++) begin : g_defer_fill
+    always @(posedge clk) begin
+      if (rst_n && 32'(dut.g_channel[r].u_defer.count) > defer_fill) begin
+        defer_fill = 32'(dut.g_channel[r].u_defer.count);
+      end
+    end
+  end
 
   // register access
 
@@ -1185,6 +1198,7 @@ module tb_nt_sched;
     if (RETURN_ONLY) begin
       scenario_s3_return(1'b1);
       scenario_s3_return(1'b0);
+      $display("deferred count FIFO fill at most %0d of 16", defer_fill);
       if (errors != 0) $fatal(1, "%0d errors", errors);
       $display("PASS");
       $finish;
@@ -1208,6 +1222,7 @@ module tb_nt_sched;
     $display(
         "gate checks %0d, gate changes %0d, frame starts checked %0d, frames sent %0d, permits refused %0d cycles",
         gate_checks, gate_changes, start_checks, sent_frames, permit_refusals);
+    $display("deferred count FIFO fill at most %0d of 16", defer_fill);
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("PASS");
     $finish;
