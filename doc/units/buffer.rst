@@ -4,6 +4,8 @@ Shared buffer manager
 
 The shared buffer manager (``nt_buffer``) stores every received frame in 32-byte cells, keeps the free cells of each bank, answers admission requests and serves the egress block's cell reads. The buffer has 65,536 cells in ``NUM_BANKS = NUM_PORTS / 2`` banks, so a bank holds 16,384 cells in the eight-port build and 32,768 in the four-port build, and a cell index (``cell_t``) is an index within its bank. Each bank takes one data write, one link write and one read a cycle.
 
+The pool is the parameter ``POOL_CELLS`` of ``nt_buffer``, which defaults to ``TOTAL_CELLS`` and is left there by the bridge. A smaller pool, a power of two of at least 4,096 cells, shrinks the data, link and free list RAMs and the admission limits with it, while ``cell_t`` keeps its width and the unused high bits of a cell index stay zero. Only the reduced layout uses it.
+
 .. list-table::
    :header-rows: 1
 
@@ -99,14 +101,14 @@ Each bank keeps its free cells as a counter of never-used cells and a FIFO of fr
 
 The free list gives at most one cell a cycle, to the channel picked by round robin among those whose spares for the bank are not full. The FIFO's write port takes one cell a cycle. A free from the egress block always takes it, and a channel's return waits for a cycle without a free, the returning channels being served by round robin.
 
-Every free comes from a bank read, exactly three cycles after the read's arbitration (``FREE_LATENCY``). When a return has waited eight cycles (``RETURN_PATIENCE``) without a grant, the free list asserts ``hold`` on the bank read interface for one cycle, the egress block grants no read of that bank in that cycle, and three cycles later the write port has no free and takes a return. While any return waits for a bank, one is therefore granted at least every 12 cycles (``RETURN_WAIT_BOUND``), whatever the egress block reads. A held cycle costs that bank one read slot in 12 only while returns wait behind a free in every cycle. ``nt_buf_free_check`` asserts the bound and that no free arrives three cycles after a held cycle; the ``frees`` scenario of ``make test-buffer`` frees at full rate beside drops and reaches a wait of 11 cycles.
+Every free comes exactly three cycles after an arbitration cycle of its bank (``FREE_LATENCY``), either from the read granted in it or from the count of a cell that a frame read before its start, which the egress block makes only in a cycle that has no counted read and is not held. When a return has waited eight cycles (``RETURN_PATIENCE``) without a grant, the free list asserts ``hold`` on the bank read interface for one cycle, the egress block grants no read of that bank in that cycle, and three cycles later the write port has no free and takes a return. While any return waits for a bank, one is therefore granted at least every 12 cycles (``RETURN_WAIT_BOUND``), whatever the egress block reads. A held cycle costs that bank one read slot in 12 only while returns wait behind a free in every cycle. ``nt_buf_free_check`` asserts the bound and that no free arrives three cycles after a held cycle; the ``frees`` scenario of ``make test-buffer`` frees at full rate beside drops and reaches a wait of 11 cycles.
 
 The bank's free count, used for the first-bank choice, is the number of cells in the list. Cells in the channels' spares are not in it.
 
 Pending lists
 =============
 
-Each channel keeps every cell it has written for frames still without a verdict in a pending list of 128 entries, one per cell, in the order written. A list of frame records (32 entries) holds each frame's cell count and ``nobuf``, and verdicts queue in the same order, because every frame except a runt gets exactly one verdict and a channel's verdicts come in the order of its frames.
+Each channel keeps every cell it has written for frames still without a verdict in a pending list of 128 entries, one per cell, in the order written. The list's RAM is written a cycle after the cell is taken, because the take decision comes late in the beat, and a frame's cells are read back only after its verdict. A list of frame records (32 entries) holds each frame's cell count and ``nobuf``, and verdicts queue in the same order, because every frame except a runt gets exactly one verdict and a channel's verdicts come in the order of its frames.
 
 An enqueue verdict releases the oldest frame's cells to the queues in one cycle. A drop verdict returns them to their banks' free lists, one cell a cycle read from the list, each waiting for its bank's write port as above.
 

@@ -2,6 +2,7 @@
 #include <cstdio>
 #include <deque>
 #include <functional>
+#include <initializer_list>
 #include <map>
 #include <set>
 #include <string>
@@ -463,12 +464,95 @@ void test_reassembly_drops(Bench &bench) {
   }
 }
 
+// reset under multicast (design review R5)
+
+constexpr uint64_t GROUP_BASE = 0x01005E000100ull;
+constexpr int HELD_ROUND_FRAMES = 24;
+// a 1,924-byte frame with its preamble and an average gap
+constexpr uint64_t LONG_FRAME_CYCLES = 243;
+// 144 rounds of eight 60-cell frames take 17,280 cells of every bank, past the 16,384 of the bank, so the
+// last frames of every port come after each bank's never-used cells are handed out
+constexpr int SPREAD_ROUNDS = NUM_PORTS == 8 ? 144 : 288;
+
+uint64_t group_of(int index) {
+  return GROUP_BASE + static_cast<uint64_t>(index);
+}
+
+void add_group(Bench &bench, int index, std::initializer_list<int> ports) {
+  uint16_t mask = 0;
+  for (int port : ports) mask = static_cast<uint16_t>(mask | 1u << port);
+  bench.add_static(group_of(index), 1, mask);
+}
+
+std::vector<uint8_t> to_group(int from, int index, int length_with_fcs) {
+  return udp_frame(group_of(index), station_mac(from), length_with_fcs - FCS_BYTES, next_payload_id++);
+}
+
+// After reset a bank hands out its never-used cells in index order before any freed cell, so traffic that takes
+// more than a bank's cells writes every cell again. The spares a channel takes at reset are used only by that
+// channel's frames, so the preemptable channels and the host send last.
+void test_reset_multicast(Bench &bench) {
+  start(bench);
+  const int half = NUM_PORTS / 2;
+  std::vector<int> held;
+  for (int port = half; port < NUM_PORTS; port++) held.push_back(port);
+  hold_ports(bench, held, true);
+
+  // each port sends to a held and a sending port, and every fourth frame to two held ports
+  for (int from = 0; from < NUM_PORTS; from++) {
+    int active = from < half ? (from + 1) % half : from - half;
+    int held_port = from < half ? half + from : half + (from - half + 1) % half;
+    int other_held = half + (held_port - half + 1) % half;
+    if (other_held == from) other_held = half + (other_held - half + 1) % half;
+    add_group(bench, 2 * from, {active, held_port});
+    add_group(bench, 2 * from + 1, {held_port, other_held});
+  }
+  for (int k = 0; k < HELD_ROUND_FRAMES; k++)
+    for (int from = 0; from < NUM_PORTS; from++)
+      bench.send(from, line_frame(to_group(from, 2 * from + (k % 4 == 3), LONG_LENGTH)));
+  // reset with frames on every receive line and copies on the sending ports' lines
+  bench.run(HELD_ROUND_FRAMES * LONG_FRAME_CYCLES * 2 / 3);
+  bench.deliveries.clear();
+  bench.reset(20);
+  bench.wait_init();
+
+  for (int port = 0; port < NUM_PORTS; port++) {
+    bench.add_static(station_mac(port), 1, static_cast<uint16_t>(1u << port));
+    add_group(bench, 2 * port, {(port + 1) % NUM_PORTS, (port + 2) % NUM_PORTS});
+    bench.write(reg::port(port, reg::PREEMPT_CLASSES), 0);
+    bench.write(reg::mm(port, reg::MM_CTRL), mm::PREEMPT_ENABLE | mm::VERIFY_DISABLE);
+  }
+  const int host_group = 2 * NUM_PORTS;
+  add_group(bench, host_group, {0, half});
+
+  // every express channel at line rate, each frame to the next two ports
+  for (int k = 0; k < SPREAD_ROUNDS; k++)
+    for (int from = 0; from < NUM_PORTS; from++) bench.send(from, line_frame(to_group(from, 2 * from, LONG_LENGTH)));
+  wait_picked(bench);
+
+  // then one frame of every preemptable channel and one of the host
+  for (int from = 0; from < NUM_PORTS; from++) {
+    std::vector<uint8_t> data = to_group(from, 2 * from, LONG_LENGTH);
+    bench.send_preemptable(from, data, mm_fragments(data, {}, 0));
+  }
+  HostTxFrame host;
+  host.data = to_group(HOST_PORT, host_group, LONG_LENGTH);
+  bench.send_host(host);
+
+  int frames = SPREAD_ROUNDS * NUM_PORTS + NUM_PORTS + 1;
+  int per_bank = LONG_CELLS / NUM_BANKS;
+  printf("reset under multicast: %d frames of %d cells after reset, %d cells of every bank of %d\n", frames,
+         LONG_CELLS, frames * per_bank, static_cast<int>(TOTAL_CELLS) / NUM_BANKS);
+  bench.finish(4 * DRAIN_LIMIT);
+}
+
 }  // namespace
 
 const std::vector<TopTest> &top_buffer_tests() {
   static const std::vector<TopTest> tests = {
       {"bank_admission", test_bank_admission, 400000},
       {"reassembly_drops", test_reassembly_drops, 200000},
+      {"reset_multicast", test_reset_multicast, 400000},
   };
   return tests;
 }

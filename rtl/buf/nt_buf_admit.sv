@@ -2,6 +2,7 @@ module nt_buf_admit
   import nt_pkg::*;
 #(
     parameter int NUM_PORTS = 8,
+    parameter int POOL_CELLS = TOTAL_CELLS,
     localparam int NUM_BANKS = NUM_PORTS / 2,
     localparam int NUM_CHANNELS = 2 * NUM_PORTS + 1
 ) (
@@ -84,7 +85,7 @@ module nt_buf_admit
       s0_port_max[q]  <= cfg.port[q].port_max_cells;
     end
     pool_limit_q  <= SUM_W'(cfg.pool_cells);
-    total_limit_q <= SUM_W'(TOTAL_CELLS) - SUM_W'(cfg.headroom_cells);
+    total_limit_q <= SUM_W'(POOL_CELLS) - SUM_W'(cfg.headroom_cells);
   end
 
   // stage 1: add the charges still in flight and decide each copy
@@ -117,7 +118,8 @@ module nt_buf_admit
 
   // every bank within its share of the headroom
   nt_buf_admit_bank #(
-      .NUM_BANKS(NUM_BANKS)
+      .NUM_BANKS (NUM_BANKS),
+      .POOL_CELLS(POOL_CELLS)
   ) u_bank (
       .clk           (clk),
       .rst_n         (rst_n),

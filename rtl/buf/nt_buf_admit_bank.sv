@@ -2,6 +2,7 @@ module nt_buf_admit_bank
   import nt_pkg::*;
 #(
     parameter int NUM_BANKS = 4,
+    parameter int POOL_CELLS = TOTAL_CELLS,
     localparam int SUM_W = CELL_COUNT_W + 1
 ) (
     input logic                    clk,
@@ -18,7 +19,7 @@ module nt_buf_admit_bank
     input logic [NUM_BANKS-1:0] free_valid
 );
 
-  localparam int BANK_CELLS = TOTAL_CELLS / NUM_BANKS;
+  localparam int BANK_CELLS = POOL_CELLS / NUM_BANKS;
   localparam int BANK_SHIFT = $clog2(NUM_BANKS);
   localparam logic [BANK_W-1:0] BANK_MASK = BANK_W'(NUM_BANKS - 1);
 

@@ -4,7 +4,8 @@ module nt_buf_free
     parameter int NUM_BANKS = 4,
     parameter int NUM_CHANNELS = 17,
     parameter int PREFETCH_DEPTH = 4,
-    localparam int BANK_CELLS = TOTAL_CELLS / NUM_BANKS,
+    parameter int POOL_CELLS = TOTAL_CELLS,
+    localparam int BANK_CELLS = POOL_CELLS / NUM_BANKS,
     localparam int BANK_CELL_W = $clog2(BANK_CELLS)
 ) (
     input logic clk,

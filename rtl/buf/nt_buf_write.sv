@@ -117,6 +117,8 @@ module nt_buf_write
   assign hold_now = beat_valid && !qualified && !qualify_now && slot == 2'(BEATS_PER_CELL - 1);
 
   // cells asked for this beat and their banks
+  logic want_one;
+  logic want_two;
   logic [1:0] want;
   logic [BANK_W-1:0] bank_a;
   logic [BANK_W-1:0] bank_b;
@@ -127,30 +129,72 @@ module nt_buf_write
   logic pend_ok;
   logic [PEND_PTR_W:0] pend_stored;
   logic [PEND_PTR_W+1:0] pend_used;
-  logic assign_ok;
   logic [1:0] take;
+
+  assign want_two = qualify_now;
+  assign want_one = qualified && complete;
 
   always_comb begin
     want = 2'd0;
-    if (qualify_now) begin
+    if (want_two) begin
       want = 2'd2;
-    end else if (qualified && complete) begin
+    end else if (want_one) begin
       want = 2'd1;
     end
   end
 
-  assign bank_a = qualify_now ? best_bank[pref_q[SEL_W-1:0]] : bank_next_q;
-  assign bank_b = next_bank(bank_a);
-  assign sel_a = bank_a[SEL_W-1:0];
-  assign sel_b = bank_b[SEL_W-1:0];
+  // The beat decides late in the cycle. Both requests, one cell from the next bank and two from
+  // the preferred bank on, are judged from registers and the room ahead of it, so the beat only
+  // selects an outcome. Neither request can come with a sop, which leaves nobuf at its register.
+  logic [BANK_W-1:0] one_bank;
+  logic [BANK_W-1:0] two_bank_a;
+  logic [BANK_W-1:0] two_bank_b;
+  logic [SEL_W-1:0] one_sel;
+  logic [SEL_W-1:0] two_sel_a;
+  logic [SEL_W-1:0] two_sel_b;
+  logic one_ok;
+  logic two_ok;
+  logic [NUM_BANKS-1:0] give_a;
+  logic [NUM_BANKS-1:0] give_b;
+
+  assign one_bank = bank_next_q;
+  assign two_bank_a = best_bank[pref_q[SEL_W-1:0]];
+  assign two_bank_b = next_bank(two_bank_a);
+  assign one_sel = one_bank[SEL_W-1:0];
+  assign two_sel_a = two_bank_a[SEL_W-1:0];
+  assign two_sel_b = two_bank_b[SEL_W-1:0];
 
   assign pend_stored = pend_write_q - pend_head_q;
   assign pend_used = (PEND_PTR_W + 2)'(pend_stored) + (PEND_PTR_W + 2)'(late_valid_q);
+  assign one_ok = !nobuf_q && spare_count_q[one_sel] != '0 && room[one_sel] &&
+      32'(pend_used) + 1 <= PENDING_DEPTH;
+  assign two_ok = !nobuf_q && spare_count_q[two_sel_a] != '0 && spare_count_q[two_sel_b] != '0 &&
+      room[two_sel_a] && room[two_sel_b] && 32'(pend_used) + 2 <= PENDING_DEPTH;
+
+  always_comb begin
+    take = 2'd0;
+    if (want_two && two_ok) begin
+      take = 2'd2;
+    end else if (want_one && one_ok) begin
+      take = 2'd1;
+    end
+  end
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_give
+    assign give_a[b] = want_two ? two_ok && two_sel_a == SEL_W'(b)
+        : want_one && one_ok && one_sel == SEL_W'(b);
+    assign give_b[b] = want_two && two_ok && two_sel_b == SEL_W'(b);
+  end
+
+  assign bank_a = want_two ? two_bank_a : one_bank;
+  assign bank_b = two_bank_b;
+  assign sel_a = bank_a[SEL_W-1:0];
+  assign sel_b = bank_b[SEL_W-1:0];
+
+  // the request's own terms, seen by the bound checker
   assign spares_ok = spare_count_q[sel_a] != '0 && (want != 2'd2 || spare_count_q[sel_b] != '0);
   assign room_ok = room[sel_a] && (want != 2'd2 || room[sel_b]);
   assign pend_ok = 32'(pend_used) + 32'(want) <= PENDING_DEPTH;
-  assign assign_ok = want != 2'd0 && !nobuf && spares_ok && room_ok && pend_ok;
-  assign take = assign_ok ? want : 2'd0;
 
   // cells given out this beat
   cell_t cell_a;
@@ -158,10 +202,10 @@ module nt_buf_write
   logic  link_a_valid;
   cell_t link_a_cell;
 
-  assign cell_a = spare_q[sel_a][0];
-  assign cell_b = spare_q[sel_b][0];
-  assign link_a_valid = have_last[sel_a];
-  assign link_a_cell = last_cell_q[sel_a];
+  assign cell_a = want_two ? spare_q[two_sel_a][0] : spare_q[one_sel][0];
+  assign cell_b = spare_q[two_sel_b][0];
+  assign link_a_valid = have_last[one_sel];
+  assign link_a_cell = last_cell_q[one_sel];
 
   // frame state after this beat
   logic [NUM_BANKS-1:0] have_last_next;
@@ -172,25 +216,16 @@ module nt_buf_write
   logic [BANK_W-1:0] first_bank_next;
 
   always_comb begin
-    have_last_next  = have_last;
-    last_cell_next  = last_cell_q;
-    first_cell_next = first_cell_q;
-    if (take != 2'd0) begin
-      have_last_next[sel_a] = 1'b1;
-      last_cell_next[sel_a] = cell_a;
-      if (!have_last[sel_a]) begin
-        first_cell_next[sel_a] = cell_a;
-      end
-    end
-    if (take == 2'd2) begin
-      have_last_next[sel_b]  = 1'b1;
-      last_cell_next[sel_b]  = cell_b;
-      first_cell_next[sel_b] = cell_b;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      have_last_next[b] = have_last[b] || give_a[b] || give_b[b];
+      last_cell_next[b] = (give_a[b] || give_b[b]) ? spare_q[b][0] : last_cell_q[b];
+      first_cell_next[b] = ((give_a[b] && !have_last[b]) || give_b[b]) ? spare_q[b][0]
+          : first_cell_q[b];
     end
   end
 
   assign cells_next = cells + FRAME_CELLS_W'(take);
-  assign nobuf_next = nobuf || (want != 2'd0 && !assign_ok);
+  assign nobuf_next = nobuf || (want != 2'd0 && take == 2'd0);
   assign first_bank_next = qualify_now ? bank_a : first_bank_q;
 
   // frame state registers
@@ -222,7 +257,7 @@ module nt_buf_write
       if (take == 2'd2) begin
         bank_next_q <= next_bank(bank_b);
       end else if (take == 2'd1) begin
-        bank_next_q <= bank_b;
+        bank_next_q <= next_bank(one_bank);
       end
       if (qualify_now) begin
         pref_q <= next_bank(pref_q);
@@ -273,7 +308,7 @@ module nt_buf_write
     cell_t kept[SPARE_DEPTH];
     cell_t shifted[SPARE_DEPTH];
 
-    assign taken = (take != 2'd0 && bank_a == BANK_W'(b)) || (take == 2'd2 && bank_b == BANK_W'(b));
+    assign taken = give_a[b] || give_b[b];
     assign refill_req[b] = 32'(spare_count_q[b]) + 32'(refill_valid[b]) < SPARE_DEPTH;
     assign count_kept = spare_count_q[b] + SPARE_COUNT_W'(refill_valid[b]);
     assign count_taken = count_kept - 1'b1;
@@ -360,6 +395,25 @@ module nt_buf_write
 
   always_ff @(posedge clk) begin
     late_entry_q <= late_entry_next;
+  end
+
+  // The RAM write is registered, because the take decision comes late. A frame's cells are read
+  // back only after its verdict, many cycles after its last write.
+  logic                    pend_store;
+  logic [  PEND_PTR_W-1:0] pend_store_addr;
+  logic [PEND_ENTRY_W-1:0] pend_store_entry;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pend_store <= 1'b0;
+    end else begin
+      pend_store <= pend_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pend_store_addr  <= pend_write_q[PEND_PTR_W-1:0];
+    pend_store_entry <= pend_write_entry;
   end
 
   // frame records and verdicts, in request order
@@ -478,9 +532,9 @@ module nt_buf_write
       .WIDTH(PEND_ENTRY_W)
   ) u_pending (
       .clk         (clk),
-      .write_enable(pend_write),
-      .write_addr  (pend_write_q[PEND_PTR_W-1:0]),
-      .write_data  (pend_write_entry),
+      .write_enable(pend_store),
+      .write_addr  (pend_store_addr),
+      .write_data  (pend_store_entry),
       .read_enable (read_issue),
       .read_addr   (pend_read_q[PEND_PTR_W-1:0]),
       .read_data   (pend_read_entry)

@@ -2,7 +2,9 @@ module nt_buffer
   import nt_pkg::*;
 #(
     parameter int NUM_PORTS = 8,
+    parameter int POOL_CELLS = TOTAL_CELLS,
     localparam int NUM_BANKS = NUM_PORTS / 2,
+    localparam int BANK_CELL_W = $clog2(POOL_CELLS / NUM_BANKS),
     localparam int NUM_CHANNELS = 2 * NUM_PORTS + 1,
     localparam int NUM_LINES = NUM_PORTS + 1,
     localparam int LINE_QUEUE_DEPTH = (NUM_BANKS == 2) ? 3 : 2
@@ -20,6 +22,12 @@ module nt_buffer
            nt_credit_if.sink    credit,
     output logic                clear_done
 );
+
+  // the free lists wrap their RAM pointers, so a bank holds a power of two of cells
+  if (POOL_CELLS < 4096 || POOL_CELLS > TOTAL_CELLS || (POOL_CELLS & (POOL_CELLS - 1)) != 0)
+  begin : g_bad_pool
+    $error("POOL_CELLS must be a power of two in 4096 to TOTAL_CELLS");
+  end
 
   // channel to bank wiring
   logic [NUM_CHANNELS-1:0][NUM_BANKS-1:0] refill_req;
@@ -133,15 +141,16 @@ module nt_buffer
     end
 
     nt_buf_bank #(
-        .NUM_BANKS(NUM_BANKS),
-        .NUM_LINES(NUM_LINES)
+        .NUM_BANKS (NUM_BANKS),
+        .NUM_LINES (NUM_LINES),
+        .POOL_CELLS(POOL_CELLS)
     ) u_bank (
         .clk        (clk),
         .rst_n      (rst_n),
         .write_valid(write_valid_b),
         .write_entry(write_entry_b),
         .read_valid (bank_rd.req_valid[b]),
-        .read_cell  (bank_rd.req_cell[b][$clog2(TOTAL_CELLS/NUM_BANKS)-1:0]),
+        .read_cell  (bank_rd.req_cell[b][BANK_CELL_W-1:0]),
         .rsp_valid  (bank_rd.rsp_valid[b]),
         .rsp_data   (bank_rd.rsp_data[b]),
         .rsp_link   (bank_rd.rsp_link[b])
@@ -149,7 +158,8 @@ module nt_buffer
 
     nt_buf_free #(
         .NUM_BANKS   (NUM_BANKS),
-        .NUM_CHANNELS(NUM_CHANNELS)
+        .NUM_CHANNELS(NUM_CHANNELS),
+        .POOL_CELLS  (POOL_CELLS)
     ) u_free (
         .clk         (clk),
         .rst_n       (rst_n),
@@ -176,7 +186,8 @@ module nt_buffer
   );
 
   nt_buf_admit #(
-      .NUM_PORTS(NUM_PORTS)
+      .NUM_PORTS (NUM_PORTS),
+      .POOL_CELLS(POOL_CELLS)
   ) u_admit (
       .clk           (clk),
       .rst_n         (rst_n),

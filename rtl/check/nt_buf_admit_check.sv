@@ -2,6 +2,7 @@ module nt_buf_admit_check
   import nt_pkg::*;
 #(
     parameter int NUM_PORTS = 8,
+    parameter int POOL_CELLS = TOTAL_CELLS,
     localparam int NUM_BANKS = NUM_PORTS / 2,
     localparam int SUM_W = CELL_COUNT_W + 1
 ) (
@@ -74,12 +75,12 @@ module nt_buf_admit_check
       bank_over_q   <= '0;
     end else begin
       pool_under_q <= SUM_W'(freed_q) > SUM_W'(pool_count) + pool_charge;
-      pool_over_q  <= 32'(pool_count) > TOTAL_CELLS;
+      pool_over_q  <= 32'(pool_count) > POOL_CELLS;
       for (int q = 0; q < MAX_DEST; q++) begin
         logic [SUM_W-1:0] charge;
         charge = (s1_valid && s1_admit[q]) ? SUM_W'(s1_cells) : '0;
         port_under_q[q] <= SUM_W'(port_credit[q]) > SUM_W'(port_count[q]) + charge;
-        port_over_q[q]  <= 32'(port_count[q]) > TOTAL_CELLS;
+        port_over_q[q]  <= 32'(port_count[q]) > POOL_CELLS;
         for (int c = 0; c < NUM_CLASSES; c++) begin
           queue_under_q[q][c] <= SUM_W'(queue_credit[q][c]) > SUM_W'(queue_count[q][c]) + charge;
           queue_over_q[q][c]  <= queue_count[q][c] > port_count[q];
@@ -89,7 +90,7 @@ module nt_buf_admit_check
         logic [SUM_W-1:0] charge;
         charge = (s1_valid && s1_admit != '0) ? SUM_W'(s1_bank_cells[b]) : '0;
         bank_under_q[b] <= SUM_W'(free_valid_q[b]) > SUM_W'(bank_count[b]) + charge;
-        bank_over_q[b]  <= 32'(bank_count[b]) > TOTAL_CELLS / NUM_BANKS;
+        bank_over_q[b]  <= 32'(bank_count[b]) > POOL_CELLS / NUM_BANKS;
       end
     end
   end

@@ -1,7 +1,8 @@
 module nt_buf_bind;
 
   bind nt_buffer nt_buf_check #(
-      .NUM_PORTS(NUM_PORTS)
+      .NUM_PORTS (NUM_PORTS),
+      .POOL_CELLS(POOL_CELLS)
   ) buf_check (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -50,41 +51,46 @@ module nt_buf_bind;
       .PENDING_DEPTH(PENDING_DEPTH),
       .FRAME_DEPTH  (FRAME_DEPTH)
   ) write_check (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .beat_valid   (beat_valid),
-      .beat_sop     (beat_sop),
-      .beat_eop     (beat_eop),
-      .beat_err     (beat_err),
-      .in_frame     (in_frame_q),
-      .want         (want),
-      .take         (take),
-      .nobuf        (nobuf),
-      .spares_ok    (spares_ok),
-      .pend_ok      (pend_ok),
-      .room_ok      (room_ok),
-      .cells_next   (cells_next),
-      .pend_used    (pend_used),
-      .late_valid   (late_valid_q),
-      .record_push  (record_push),
-      .record_full  (record_full),
-      .verdict_valid(verdict_valid),
-      .verdict_full (verdict_full),
-      .record_count (record_count),
-      .verdict_count(verdict_count),
-      .decided      (decided),
-      .verdict_head (verdict_head),
-      .record_head  (record_head),
-      .ret_valid    (ret_valid),
-      .ret_grant    (ret_grant),
-      .return_full  (return_full),
-      .read_inflight(read_inflight_q)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .beat_valid     (beat_valid),
+      .beat_sop       (beat_sop),
+      .beat_eop       (beat_eop),
+      .beat_err       (beat_err),
+      .in_frame       (in_frame_q),
+      .want           (want),
+      .take           (take),
+      .nobuf          (nobuf),
+      .spares_ok      (spares_ok),
+      .pend_ok        (pend_ok),
+      .room_ok        (room_ok),
+      .cells_next     (cells_next),
+      .pend_used      (pend_used),
+      .late_valid     (late_valid_q),
+      .record_push    (record_push),
+      .record_full    (record_full),
+      .verdict_valid  (verdict_valid),
+      .verdict_full   (verdict_full),
+      .record_count   (record_count),
+      .verdict_count  (verdict_count),
+      .decided        (decided),
+      .verdict_head   (verdict_head),
+      .record_head    (record_head),
+      .ret_valid      (ret_valid),
+      .ret_grant      (ret_grant),
+      .return_full    (return_full),
+      .read_inflight  (read_inflight_q),
+      .read_issue     (read_issue),
+      .pend_read      (pend_read_q[PEND_PTR_W-1:0]),
+      .pend_store     (pend_store),
+      .pend_store_addr(pend_store_addr)
   );
 
   bind nt_buf_free nt_buf_free_check #(
       .NUM_BANKS     (NUM_BANKS),
       .NUM_CHANNELS  (NUM_CHANNELS),
-      .PREFETCH_DEPTH(PREFETCH_DEPTH)
+      .PREFETCH_DEPTH(PREFETCH_DEPTH),
+      .POOL_CELLS    (POOL_CELLS)
   ) free_check (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -108,7 +114,8 @@ module nt_buf_bind;
   );
 
   bind nt_buf_admit nt_buf_admit_check #(
-      .NUM_PORTS(NUM_PORTS)
+      .NUM_PORTS (NUM_PORTS),
+      .POOL_CELLS(POOL_CELLS)
   ) admit_check (
       .clk          (clk),
       .rst_n        (rst_n),

@@ -2,10 +2,11 @@ module nt_buf_check
   import nt_pkg::*;
 #(
     parameter int NUM_PORTS = 8,
+    parameter int POOL_CELLS = TOTAL_CELLS,
     localparam int NUM_BANKS = NUM_PORTS / 2,
     localparam int NUM_CHANNELS = 2 * NUM_PORTS + 1,
     localparam int NUM_LINES = NUM_PORTS + 1,
-    localparam int BANK_CELLS = TOTAL_CELLS / NUM_BANKS
+    localparam int BANK_CELLS = POOL_CELLS / NUM_BANKS
 ) (
     input logic                                       clk,
     input logic                                       rst_n,

@@ -34,7 +34,11 @@ module nt_buf_write_check
     input logic                                ret_valid,
     input logic                                ret_grant,
     input logic                                return_full,
-    input logic                                read_inflight
+    input logic                                read_inflight,
+    input logic                                read_issue,
+    input logic    [           PEND_PTR_W-1:0] pend_read,
+    input logic                                pend_store,
+    input logic    [           PEND_PTR_W-1:0] pend_store_addr
 );
 
   // frames are well formed
@@ -89,6 +93,11 @@ module nt_buf_write_check
 
   return_prefetch_room :
   assert property (@(posedge clk) disable iff (!rst_n) read_inflight |-> !return_full);
+
+  // the pending RAM's write lags a cycle, so no read may meet an entry still on its way
+  pending_read_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_issue && pend_store |-> pend_read != pend_store_addr);
 
   // coverage of the refusal causes
   cover_no_spare :
