@@ -30,6 +30,9 @@ module nt_time_base
   logic        [               31:0] ns_plus_one;
   logic        [               47:0] next_seconds;
   logic        [               31:0] next_nanoseconds;
+  logic signed [          SUM_W-1:0] set_sum;
+  logic signed [          SUM_W-1:0] set_over;
+  ptp_time_t                         set_time;
   ptp_time_t                         next_time;
 
   logic        [ELAPSED_UNITS_W-1:0] elapsed_units;
@@ -82,7 +85,21 @@ module nt_time_base
     end
   end
 
-  assign next_time = ctl.set ? ctl.set_value : '{sec: next_seconds, ns: next_nanoseconds};
+  // a set with an adjustment in the same command loads the set value moved by the adjustment
+  assign set_sum  = signed'(SUM_W'(ctl.set_value.ns)) + adjust_term;
+  assign set_over = set_sum - NS_PER_SEC;
+
+  always_comb begin
+    if (!set_over[SUM_W-1]) begin
+      set_time = '{sec: ctl.set_value.sec + 48'd1, ns: set_over[31:0]};
+    end else if (set_sum[SUM_W-1]) begin
+      set_time = '{sec: ctl.set_value.sec - 48'd1, ns: 32'(set_sum + NS_PER_SEC)};
+    end else begin
+      set_time = '{sec: ctl.set_value.sec, ns: set_sum[31:0]};
+    end
+  end
+
+  assign next_time = ctl.set ? set_time : '{sec: next_seconds, ns: next_nanoseconds};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -146,6 +146,17 @@ module tb_nt_time_base;
       end else if (cycle == 3004) begin
         ctl.adjust <= 1'b1;
         ctl.adjust_ns <= -32'sd999_999_999;
+      end else if (cycle == 3005) begin
+        // a set and an adjustment in one command, across the second both ways
+        ctl.set <= 1'b1;
+        ctl.set_value <= '{sec: 48'd200, ns: 32'd999_999_000};
+        ctl.adjust <= 1'b1;
+        ctl.adjust_ns <= 32'sd2_000;
+      end else if (cycle == 3006) begin
+        ctl.set <= 1'b1;
+        ctl.set_value <= '{sec: 48'd300, ns: 32'd1_000};
+        ctl.adjust <= 1'b1;
+        ctl.adjust_ns <= -32'sd2_000;
       end else if (cycle == SYNC_SET_CYCLE) begin
         ctl.set <= 1'b1;
         ctl.set_value <= '{sec: 48'd0, ns: 32'd1_000_000};
@@ -172,6 +183,13 @@ module tb_nt_time_base;
           4: begin
             ctl.inc_ns   <= 8'($urandom_range(0, 255));
             ctl.inc_frac <= $urandom;
+          end
+          6: begin
+            ctl.set <= 1'b1;
+            ctl.set_value.sec <= {16'($urandom_range(0, 65535)), $urandom};
+            ctl.set_value.ns <= $urandom_range(0, 999_999_999);
+            ctl.adjust <= 1'b1;
+            ctl.adjust_ns <= 32'($urandom_range(0, 1_999_999_998)) - 32'd999_999_999;
           end
           5: begin
             ctl.inc_ns   <= RESET_INC_NS;
@@ -296,7 +314,12 @@ module tb_nt_time_base;
       end
       model_inc_delay[0] <= {model_inc_ns, model_inc_frac};
       if (ctl.set) begin
-        model_time <= units_of(ctl.set_value);
+        wide_t loaded;
+        loaded = units_of(ctl.set_value);
+        if (ctl.adjust) begin
+          loaded = wrap_add(loaded, longint'(signed'(ctl.adjust_ns)) <<< 32);
+        end
+        model_time <= loaded;
       end else begin
         wide_t stepped;
         stepped = wrap_add(model_time, longint'({model_inc_ns, model_inc_frac}));
