@@ -3,11 +3,11 @@ hist2
 hist4
 
 [options]
-mode bmc
-depth 20
+mode prove
+depth 8
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
 exec -- sed -i -e "s/FRER_COUNT = 512;/FRER_COUNT = 2;/" -e "s/FRER_W = 9;/FRER_W = 1;/" nt_pkg.sv

@@ -82,7 +82,7 @@ module nt_frer_recovery_formal
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       watch_index_q <= watch_index;
-      watch_seq_q <= watch_seq;
+      watch_seq_q   <= watch_seq;
     end
   end
 
@@ -110,9 +110,9 @@ module nt_frer_recovery_formal
     seq_q <= {seq_q[PIPE_DEPTH-2:0], early_seq};
   end
 
-  frer_op_e                       op;
-  logic                           watched;
-  logic                           passed;
+  frer_op_e                    op;
+  logic                        watched;
+  logic                        passed;
   logic signed [SEQ_NUM_W-1:0] distance;
 
   assign op = op_q[PIPE_DEPTH-1];
@@ -147,6 +147,51 @@ module nt_frer_recovery_formal
   always @(posedge clk) begin
     if (rst_n && passed && distance == '0) begin
       assert (fresh_q || !held_q);
+    end
+  end
+
+  // The watched function's state in the ram, with every decision before this cycle written. The
+  // assertions on it below are the invariant that makes the property inductive.
+  localparam int STATE_W = SEQ_NUM_W + HIST_W + 3 * TIME_W + BALANCE_W + 2;
+  localparam int RECOV_LSB = STATE_W - SEQ_NUM_W;
+  localparam int HISTORY_LSB = RECOV_LSB - HIST_W;
+  localparam int TAKE_ANY_BIT = HISTORY_LSB - 1;
+
+  logic [  STATE_W-1:0] stored;
+  logic [SEQ_NUM_W-1:0] stored_recov;
+  logic [   HIST_W-1:0] stored_history;
+  logic                 stored_take_any;
+  logic [SEQ_NUM_W-1:0] held_back;
+  logic                 cleared;
+
+  assign stored = u_recovery.u_state_ram.g_flops.mem[watch_index_q];
+  assign stored_recov = stored[RECOV_LSB+:SEQ_NUM_W];
+  assign stored_history = stored[HISTORY_LSB+:HIST_W];
+  assign stored_take_any = stored[TAKE_ANY_BIT];
+  assign held_back = stored_recov - watch_seq_q;
+  assign cleared = u_recovery.clear_done ||
+      (u_recovery.clearing && u_recovery.clear_index > watch_index_q);
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      assert (u_recovery.s12.op == op);
+      if (op != FRER_OP_NONE) begin
+        assert (u_recovery.s12.index == index_q[PIPE_DEPTH-1]);
+        assert (u_recovery.s12.seq == seq_q[PIPE_DEPTH-1]);
+        assert (u_recovery.s12.has_seq == has_seq_q[PIPE_DEPTH-1]);
+      end
+      assert (!held_q || !fresh_q);
+      if (cleared) begin
+        assert (u_recovery.u_cfg_ram.g_flops.mem[watch_index_q] == early_cfg);
+        assert (stored_take_any == fresh_q);
+        if (held_q) begin
+          assert (32'(held_back) < FRER_HISTORY);
+          assert (stored_history[held_back[clog2_min1(FRER_HISTORY)-1:0]]);
+        end
+        if (op != FRER_OP_NONE && watched) begin
+          assert (STATE_W'(u_recovery.cur) == stored);
+        end
+      end
     end
   end
 

@@ -1,6 +1,8 @@
 module nt_frer_bind;
 
-  bind nt_frer_recovery nt_frer_check recovery_check (
+  bind nt_frer_recovery nt_frer_check #(
+      .STATE_W(STATE_W)
+  ) recovery_check (
       .clk            (clk),
       .rst_n          (rst_n),
       .frame          (s12.op == nt_frer_pkg::FRER_OP_FRAME),
@@ -18,7 +20,12 @@ module nt_frer_bind;
       .next_seen_back (next_state.history[delta.back]),
       .next_seen_first(next_state.history[0]),
       .next_take_any  (next_state.take_any),
-      .next_recov     (next_state.recov)
+      .next_recov     (next_state.recov),
+      .slot           (s12.op != nt_frer_pkg::FRER_OP_NONE && !clearing),
+      .slot_state     (cur),
+      .write_enable   (state_write),
+      .write_index    (state_write_index),
+      .write_data     (state_write_data)
   );
 
   bind nt_frer nt_frer_cmd_check cmd_check (

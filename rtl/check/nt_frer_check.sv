@@ -1,6 +1,8 @@
 module nt_frer_check
   import nt_pkg::*;
-(
+#(
+    parameter int STATE_W = 64
+) (
     input logic                 clk,
     input logic                 rst_n,
     input logic                 frame,
@@ -18,7 +20,12 @@ module nt_frer_check
     input logic                 next_seen_back,
     input logic                 next_seen_first,
     input logic                 next_take_any,
-    input logic [SEQ_NUM_W-1:0] next_recov
+    input logic [SEQ_NUM_W-1:0] next_recov,
+    input logic                 slot,
+    input logic [  STATE_W-1:0] slot_state,
+    input logic                 write_enable,
+    input logic [   FRER_W-1:0] write_index,
+    input logic [  STATE_W-1:0] write_data
 );
 
   logic                 decided;
@@ -60,5 +67,18 @@ module nt_frer_check
   a_back_to_back_once :
   assert property (@(posedge clk) disable iff (!rst_n)
       decided && pass && !take_any && last_pass && last_index == index |-> last_seq != seq);
+
+  // every function's state as last written, beside the ram
+  logic [STATE_W-1:0] stored[FRER_COUNT];
+
+  always_ff @(posedge clk) begin
+    if (write_enable) begin
+      stored[write_index] <= write_data;
+    end
+  end
+
+  // a slot starts from its function's latest state, whatever the decisions just before it
+  a_slot_on_latest :
+  assert property (@(posedge clk) disable iff (!rst_n) slot |-> slot_state == stored[index]);
 
 endmodule

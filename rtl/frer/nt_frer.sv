@@ -77,12 +77,18 @@ module nt_frer
   logic              latent_event;
   logic [FRER_W-1:0] latent_event_index;
   logic [      31:0] rd_value;
+  logic [      11:0] wr_word;
+  logic [      11:0] rd_word;
+
+  // the two low address bits are ignored
+  assign wr_word = {bus.wr_addr[11:2], 2'b00};
+  assign rd_word = {bus.rd_addr[11:2], 2'b00};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tick_cycles <= TICK_RESET;
     end else begin
-      if (bus.wr_valid && bus.wr_addr == ADDR_TICK) begin
+      if (bus.wr_valid && wr_word == ADDR_TICK) begin
         for (int lane = 0; lane < TICK_W / 8; lane++) begin
           if (bus.wr_strb[lane]) begin
             tick_cycles[8*lane+:8] <= bus.wr_data[8*lane+:8];
@@ -99,14 +105,14 @@ module nt_frer
     end else if (latent_event) begin
       latent_flag  <= 1'b1;
       latent_index <= latent_event_index;
-    end else if (bus.wr_valid && bus.wr_addr == ADDR_LATENT && bus.wr_strb[3] && bus.wr_data[31])
+    end else if (bus.wr_valid && wr_word == ADDR_LATENT && bus.wr_strb[3] && bus.wr_data[31])
     begin
       latent_flag <= 1'b0;
     end
   end
 
   always_comb begin
-    case (bus.rd_addr)
+    case (rd_word)
       ADDR_TICK: rd_value = 32'(tick_cycles);
       ADDR_LATENT: rd_value = {latent_flag, 22'd0, latent_index};
       ADDR_SWEEPS: rd_value = sweeps;
@@ -118,10 +124,10 @@ module nt_frer
       .clk      (clk),
       .rst_n    (rst_n),
       .bus      (bus),
-      .wr_mapped(bus.wr_addr inside {ADDR_TICK, ADDR_LATENT}),
+      .wr_mapped(wr_word inside {ADDR_TICK, ADDR_LATENT}),
       .wr_hold  (1'b0),
       .wr_done  (1'b0),
-      .rd_mapped(bus.rd_addr inside {ADDR_TICK, ADDR_LATENT, ADDR_SWEEPS, ADDR_TIME}),
+      .rd_mapped(rd_word inside {ADDR_TICK, ADDR_LATENT, ADDR_SWEEPS, ADDR_TIME}),
       .rd_value (rd_value)
   );
 

@@ -4,6 +4,8 @@ package frer_ref_pkg;
   localparam int ROW_COUNTERS = 8;
   localparam int SEQ_ROLE = 0;
   localparam int INDIVIDUAL_ROLE = 1;
+  localparam int BALANCE_MAX = 524287;
+  localparam int BALANCE_MIN = -524288;
 
   typedef struct {
     bit         match;
@@ -102,6 +104,13 @@ package frer_ref_pkg;
       end
     endfunction
 
+    // the balance saturates at the ends of 20 bits
+    function int balance_limit(int balance);
+      if (balance > BALANCE_MAX) return BALANCE_MAX;
+      if (balance < BALANCE_MIN) return BALANCE_MIN;
+      return balance;
+    endfunction
+
     function int signed_delta(int seq, int recov);
       int d;
       d = (seq - recov) & 32'hFFFF;
@@ -162,10 +171,12 @@ package frer_ref_pkg;
       if (pass) begin
         counts[0] = 1;
         s.pass_cycle = cycle;
-        if (role == SEQ_ROLE && cfg[f].latent_enable) s.balance += cfg[f].paths - 1;
+        if (role == SEQ_ROLE && cfg[f].latent_enable) begin
+          s.balance = balance_limit(s.balance + cfg[f].paths - 1);
+        end
       end else if (duplicate) begin
         counts[1] = 1;
-        if (role == SEQ_ROLE && cfg[f].latent_enable) s.balance -= 1;
+        if (role == SEQ_ROLE && cfg[f].latent_enable) s.balance = balance_limit(s.balance - 1);
       end
       state[role][f] = s;
       return pass;

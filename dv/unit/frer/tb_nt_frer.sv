@@ -369,12 +369,12 @@ module tb_nt_frer #(
     return fr;
   endfunction
 
-  task automatic reg_write(logic [11:0] addr, logic [31:0] data);
+  task automatic reg_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strobe = 4'hF);
     @(negedge clk);
     frer_bus.wr_valid <= 1'b1;
     frer_bus.wr_addr <= addr;
     frer_bus.wr_data <= data;
-    frer_bus.wr_strb <= 4'hF;
+    frer_bus.wr_strb <= strobe;
     @(negedge clk);
     frer_bus.wr_valid <= 1'b0;
     while (!frer_bus.wr_ack) @(negedge clk);
@@ -640,6 +640,19 @@ module tb_nt_frer #(
     if (seen_counters[f][7] == 0) fail("no latent error reset counted");
   endtask
 
+  // seven paths and no latent test or reset: the passed frames drive the balance to its upper limit,
+  // and duplicates then take it down from there
+  task automatic balance_limit_case(int f);
+    configure(f, 0, FRER_HISTORY, 0, 0, 1, 7);
+    for (int n = 0; n < 87400; n++) send(seq_frame(f, n));
+    drain();
+    read_state(f, 0);
+    for (int n = 0; n < 10; n++) send(seq_frame(f, 87399 - n));
+    drain();
+    read_state(f, 0);
+    drain();
+  endtask
+
   // one function named both as individual and as sequence function adds both outcomes to its row
   task automatic same_function_case(int f);
     ref_frame_t fr;
@@ -760,6 +773,20 @@ module tb_nt_frer #(
     end
     reg_read(12'h000, value);
     if (value != 32'd390625) fail($sformatf("FRER_TICK resets to %0d", value));
+
+    // byte strobes
+    reg_write(12'h000, 32'hFFFF_FFAB, 4'b0001);
+    reg_read(12'h000, value);
+    if (value != ((32'd390625 & ~32'hFF) | 32'hAB)) begin
+      fail($sformatf("FRER_TICK after a low byte write is %h", value));
+    end
+    reg_write(12'h000, 32'hFF12_34FF, 4'b0110);
+    reg_read(12'h000, value);
+    if (value != 32'h0012_34AB) fail($sformatf("FRER_TICK after a middle byte write is %h", value));
+    // the two low address bits are ignored
+    reg_write(12'h002, 32'hFFFF_FF5C, 4'b0001);
+    reg_read(12'h003, value);
+    if (value != 32'h0012_345C) fail($sformatf("FRER_TICK at byte address 2 is %h", value));
     reg_write(12'h000, TICK);
     reg_read(12'h010, value, 1);
 
@@ -789,6 +816,8 @@ module tb_nt_frer #(
     compare_counters("random");
     latent_case(60);
     compare_counters("latent");
+    balance_limit_case(61);
+    compare_counters("balance limit");
     same_function_case(70);
     compare_counters("one function in both roles");
     full_load_case();
