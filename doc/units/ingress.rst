@@ -27,7 +27,7 @@ Layer 2 sits at fixed offsets and is decoded from beats 0 to 3 by a small state 
 
 The decision that arms a header is made in the beat that holds the field it depends on, and every header after layer 2 is at least eight bytes long. The next header therefore never starts before the current beat, and each of its fields is armed before its last byte arrives. A field is taken in exactly the beat that holds its last byte, and the values that feed a decision in that beat come straight from the window. The first IPv4 unit (bytes 0 to 7) always fires a beat before the second (bytes 8 to 15), which reads the IHL and fragment offset from registers. Every parse result is thus in registers at the end of the eop beat and is read in the next cycle.
 
-The longest path runs from a capture unit's lane select through the cursor's next offset (an extension header length added to the current offset, then the field's last byte) to the unit's last-beat register.
+The parser gives each capture unit the first and the last octet of its field, each one sum of the current offset, an extension header length and a constant, so the longest path runs from a capture unit's lane select through one such sum to the unit's beat registers.
 
 Parse record
 ------------
@@ -216,14 +216,14 @@ The first two words of a transfer are the prefix. Word 0 gives the host header, 
    * - 1 to 59
      - ``RX_RUNT`` on the eop beat
      - ``RX_RUNT``
-   * - 60 to 1,996
+   * - 60 to ``MAX_FRAME - 4``
      - ``RX_OK``
      - ``RX_FRAMES``, and ``RX_BYTES`` by the length plus 4
-   * - over 1,996
+   * - over ``MAX_FRAME - 4``
      - ``RX_OVERSIZE``
      - ``RX_OVERSIZE``
 
-The limit of 1,996 bytes is the reset value of ``MAX_FRAME`` less the FCS (``DEFAULT_MAX_FRAME - 4``), because the port has no configuration input. An oversize frame stops being passed at the word that takes it over the limit. That word is held and passed as the eop beat 3 cycles after ``tlast`` is accepted, and the words between are dropped. Counter events leave with the eop beat.
+The limit is ``MAX_FRAME`` of port 8 less the FCS, because the host sends no FCS. It is registered from the port's configuration and is 1,996 bytes at reset. An oversize frame stops being passed at the word that takes it over the limit. That word is held and passed as the eop beat 3 cycles after ``tlast`` is accepted, and the words between are dropped. Counter events leave with the eop beat.
 
 Toward the host
 ---------------

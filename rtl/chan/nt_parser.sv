@@ -113,7 +113,7 @@ module nt_parser
   // capture units
   logic [NUM_UNITS-1:0] unit_arm;
   logic [NUM_UNITS-1:0][OFFSET_W-1:0] unit_offset;
-  logic [NUM_UNITS-1:0][3:0] unit_length;
+  logic [NUM_UNITS-1:0][OFFSET_W-1:0] unit_last;
   logic [NUM_UNITS-1:0] unit_cancel;
   logic [NUM_UNITS-1:0] unit_armed;
   logic [NUM_UNITS-1:0] unit_hit;
@@ -131,7 +131,7 @@ module nt_parser
         .clear     (unit_clear),
         .arm       (unit_arm[u]),
         .arm_offset(unit_offset[u]),
-        .arm_length(unit_length[u]),
+        .arm_last  (unit_last[u]),
         .cancel    (unit_cancel[u]),
         .step      (beat_valid),
         .beat      (beat),
@@ -305,13 +305,14 @@ module nt_parser
 
   // cursor header fields
   logic cursor_hit;
-  logic [OFFSET_W-1:0] ext_length;
+  logic [OFFSET_W-1:0] ext_span;
   logic ext_later_fragment;
 
   assign cursor_field = unit_field[UNIT_CURSOR];
   assign cursor_hit = unit_hit[UNIT_CURSOR];
-  assign ext_length = (ext_type == IP6_FRAGMENT) ? OFFSET_W'(8)
-      : OFFSET_W'({cursor_field[1], 3'b000}) + OFFSET_W'(8);
+  // the extension length less its first eight octets, so that the cursor's next first and last
+  // octets are each one sum with a constant
+  assign ext_span = (ext_type == IP6_FRAGMENT) ? '0 : OFFSET_W'({cursor_field[1], 3'b000});
   assign ext_later_fragment = (ext_type == IP6_FRAGMENT)
       && ({cursor_field[2], cursor_field[3][7:3]} != '0);
 
@@ -319,7 +320,7 @@ module nt_parser
     parse_upd = parse_q;
     unit_arm = '0;
     unit_offset = '0;
-    unit_length = '0;
+    unit_last = '0;
     unit_cancel = '0;
     l3_kind_d = l3_kind;
     l3_offset_d = l3_offset;
@@ -339,23 +340,23 @@ module nt_parser
           unit_offset[0] = l2_l3_offset;
           unit_offset[1] = l2_l3_offset + OFFSET_W'(8);
           unit_offset[2] = l2_l3_offset + OFFSET_W'(16);
-          unit_length[0] = 4'd8;
-          unit_length[1] = 4'd8;
-          unit_length[2] = 4'd4;
+          unit_last[0] = l2_l3_offset + OFFSET_W'(7);
+          unit_last[1] = l2_l3_offset + OFFSET_W'(15);
+          unit_last[2] = l2_l3_offset + OFFSET_W'(19);
         end
         ETH_TYPE_IPV6: begin
           l3_kind_d = L3_IPV6;
           unit_arm[L3_UNITS-1:0] = '1;
           for (int u = 0; u < L3_UNITS; u++) begin
             unit_offset[u] = l2_l3_offset + OFFSET_W'(8 * u);
-            unit_length[u] = 4'd8;
+            unit_last[u] = l2_l3_offset + OFFSET_W'(8 * u + 7);
           end
         end
         ETH_TYPE_PTP: begin
           cursor_kind_d = CURSOR_PTP;
           unit_arm[UNIT_CURSOR] = 1'b1;
           unit_offset[UNIT_CURSOR] = l2_l3_offset;
-          unit_length[UNIT_CURSOR] = 4'd8;
+          unit_last[UNIT_CURSOR] = l2_l3_offset + OFFSET_W'(7);
         end
         default: ;
       endcase
@@ -379,7 +380,7 @@ module nt_parser
           cursor_kind_d = CURSOR_UDP;
           unit_arm[UNIT_CURSOR] = 1'b1;
           unit_offset[UNIT_CURSOR] = l3_offset + OFFSET_W'({ipv4_ihl, 2'b00});
-          unit_length[UNIT_CURSOR] = 4'd8;
+          unit_last[UNIT_CURSOR] = l3_offset + OFFSET_W'({ipv4_ihl, 2'b00}) + OFFSET_W'(7);
         end
       end
       if (unit_hit[2] && ipv4_ok) begin
@@ -407,7 +408,7 @@ module nt_parser
           unit_arm[UNIT_CURSOR] = 1'b1;
         end
         unit_offset[UNIT_CURSOR] = l3_offset + OFFSET_W'(40);
-        unit_length[UNIT_CURSOR] = 4'd8;
+        unit_last[UNIT_CURSOR] = l3_offset + OFFSET_W'(47);
       end
       if (unit_hit[1]) begin
         parse_upd.ip_src[127:64] = wire_order(ip_word1);
@@ -428,8 +429,8 @@ module nt_parser
       case (cursor_kind)
         CURSOR_EXT: begin
           parse_upd.ip_proto = cursor_field[0];
-          unit_offset[UNIT_CURSOR] = cursor_offset + ext_length;
-          unit_length[UNIT_CURSOR] = 4'd8;
+          unit_offset[UNIT_CURSOR] = cursor_offset + ext_span + OFFSET_W'(8);
+          unit_last[UNIT_CURSOR] = cursor_offset + ext_span + OFFSET_W'(15);
           if (!ext_later_fragment) begin
             if (is_ipv6_ext(cursor_field[0])) begin
               if (ext_count != EXT_COUNT_W'(IPV6_EXT_LIMIT - 1)) begin
@@ -459,7 +460,7 @@ module nt_parser
             cursor_kind_d = CURSOR_PTP;
             unit_arm[UNIT_CURSOR] = 1'b1;
             unit_offset[UNIT_CURSOR] = cursor_offset + OFFSET_W'(8);
-            unit_length[UNIT_CURSOR] = 4'd8;
+            unit_last[UNIT_CURSOR] = cursor_offset + OFFSET_W'(15);
           end
         end
 
@@ -474,7 +475,7 @@ module nt_parser
           cursor_kind_d = CURSOR_PTP_TAIL;
           unit_arm[UNIT_CURSOR] = 1'b1;
           unit_offset[UNIT_CURSOR] = cursor_offset + OFFSET_W'(PTP_HEADER_BYTES - 1);
-          unit_length[UNIT_CURSOR] = 4'd1;
+          unit_last[UNIT_CURSOR] = cursor_offset + OFFSET_W'(PTP_HEADER_BYTES - 1);
         end
 
         default: ;

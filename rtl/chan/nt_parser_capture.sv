@@ -11,7 +11,7 @@ module nt_parser_capture
     input  logic                         clear,
     input  logic                         arm,
     input  logic [    OFFSET_W-1:0]      arm_offset,
-    input  logic [             3:0]      arm_length,
+    input  logic [    OFFSET_W-1:0]      arm_last,
     input  logic                         cancel,
     input  logic                         step,
     input  logic [      BEAT_W-1:0]      beat,
@@ -26,7 +26,6 @@ module nt_parser_capture
   logic [      BEAT_W-1:0]      last_beat;
   logic [             2:0]      first_lane;
   logic [             2:0]      last_lane;
-  logic [    OFFSET_W-1:0]      arm_last;
   logic                         armed_next;
   logic [             3:0]      window_pos;
   logic [PADDED_BYTES-1:0][7:0] padded_window;
@@ -46,8 +45,6 @@ module nt_parser_capture
   end
 
   assign armed_next = arm || (armed && !hit && !cancel);
-
-  assign arm_last   = arm_offset + OFFSET_W'(arm_length) - OFFSET_W'(1);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -343,6 +343,7 @@ def build_cases(rng):
     add("ipv6_long_ext", eth / IPv6(**ip6) / IPv6ExtHdrDestOpt(options=[PadN(optdata=bytes(198))])
         / UDP(sport=3, dport=4) / Raw(bytes(16)))
     add("ipv6_no_next", eth / IPv6(**ip6, nh=59) / Raw(bytes(20)))
+    add("ipv6_hbh_tcp", eth / IPv6(**ip6) / IPv6ExtHdrHopByHop(nh=6) / Raw(bytes(30)))
     add("udp_sport_ptp_only", eth / IP(**ip4) / UDP(sport=319, dport=1000) / Raw(bytes(50)))
     add("ptp_udp_padded", eth / IP(**ip4) / UDP(sport=319, dport=319)
         / Raw(bytes(ptp_message(0, False)) + bytes(6)))
