@@ -171,4 +171,4 @@ The swap interrupt is raised when the engine installs the new list, up to 40 cyc
 
 After a time change a gate is in its admin state until its list is placed again, up to 6,400 cycles plus ``PLACE_LEAD`` later, instead of keeping its old rhythm until then. A gate with a config change pending at the time change waits for that change's swap.
 
-The unit test's random frames run on lists that do not change during them; swaps and time changes are met only by directed frames. The internal priority value is checked at the stage output only; its use for the class in ``nt_fwd_decide`` is not run by any test yet.
+The unit test's random frames run on lists that do not change during them; swaps and time changes are met only by directed frames. The unit test checks the internal priority value at the stage output only. Its use for the class in ``nt_fwd_decide`` runs only at the top level, where frames pass list entries with an internal priority value in ``make test-top_stream_gate`` and ``make test-top_min_stream``.

@@ -46,7 +46,11 @@ module nt_gate_search
   } search_state_e;
 
   search_state_e                   state;
+  search_state_e                   state_next;
+  logic                            seconds_pass;
   ptp_time_t                       target;
+  ptp_time_t                       place_target;
+  ptp_time_t                       lead_target;
   ptp_time_t                       start_time;
   ptp_time_t                       later;
   ptp_time_t                       earlier;
@@ -75,41 +79,61 @@ module nt_gate_search
   logic          [         REM_W:0] added_less;
   logic                             scale_bit;
 
-  // one conditional subtraction a step, each on one adder
-  assign doubled = {remainder, (state == SEARCH_SECONDS) ? seconds[SEC_W-1] :
-                    nanoseconds[NS_BITS-1]};
+  // One conditional subtraction a step, each on one adder. The bit shifted in is selected by a
+  // register of its own, not by a decode of the state, because it starts the carry chain.
+  assign doubled = {remainder, seconds_pass ? seconds[SEC_W-1] : nanoseconds[NS_BITS-1]};
   assign doubled_less = {1'b0, doubled} - {2'b0, period};
   // used only when below the cycle time, so its top bit is never needed
   assign added = remainder + seconds_rem;
   assign added_less = {1'b0, remainder} + seconds_rem_less;
   assign scale_bit = NS_PER_SEC[step[4:0]];
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      state <= SEARCH_IDLE;
-    end else if (abort) begin
-      state <= SEARCH_IDLE;
+  always_comb begin
+    state_next = state;
+    if (abort) begin
+      state_next = SEARCH_IDLE;
     end else begin
       case (state)
-        SEARCH_IDLE: if (start) state <= SEARCH_PREPARE;
-        SEARCH_PREPARE: state <= SEARCH_DIFFERENCE;
-        SEARCH_DIFFERENCE: state <= (ahead && !extend) ? SEARCH_DONE : SEARCH_BORROW;
-        SEARCH_BORROW: state <= SEARCH_SECONDS;
-        SEARCH_SECONDS: if (step == 6'(SEC_W - 1)) state <= SEARCH_MIX;
-        SEARCH_MIX: if (step == 6'd0 && half) state <= SEARCH_GAP;
-        SEARCH_GAP: state <= SEARCH_SUM;
-        SEARCH_SUM: state <= SEARCH_RESULT;
-        SEARCH_RESULT: state <= SEARCH_DONE;
-        SEARCH_DONE: if (ack) state <= SEARCH_IDLE;
-        default: state <= SEARCH_IDLE;
+        SEARCH_IDLE: if (start) state_next = SEARCH_PREPARE;
+        SEARCH_PREPARE: state_next = SEARCH_DIFFERENCE;
+        SEARCH_DIFFERENCE: state_next = (ahead && !extend) ? SEARCH_DONE : SEARCH_BORROW;
+        SEARCH_BORROW: state_next = SEARCH_SECONDS;
+        SEARCH_SECONDS: if (step == 6'(SEC_W - 1)) state_next = SEARCH_MIX;
+        SEARCH_MIX: if (step == 6'd0 && half) state_next = SEARCH_GAP;
+        SEARCH_GAP: state_next = SEARCH_SUM;
+        SEARCH_SUM: state_next = SEARCH_RESULT;
+        SEARCH_RESULT: state_next = SEARCH_DONE;
+        SEARCH_DONE: if (ack) state_next = SEARCH_IDLE;
+        default: state_next = SEARCH_IDLE;
       endcase
     end
   end
 
+  // the flags the engine and the remainder step read are registers, not decodes of the state
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= SEARCH_IDLE;
+      busy <= 1'b0;
+      done <= 1'b0;
+      seconds_pass <= 1'b0;
+    end else begin
+      state <= state_next;
+      busy <= state_next != SEARCH_IDLE;
+      done <= state_next == SEARCH_DONE;
+      seconds_pass <= state_next == SEARCH_SECONDS;
+    end
+  end
+
+  // Both targets are formed from the time, and the late periodic flag only selects. The engine
+  // reads the target from a copy, which keeps its load off the search's own paths.
+  assign place_target = time_add(now, PLACE_NS);
+  assign lead_target = time_add(now, LEAD_NS);
+
   always_ff @(posedge clk) begin
     case (state)
       SEARCH_IDLE: begin
-        target <= time_add(now, periodic ? PLACE_NS : LEAD_NS);
+        target <= periodic ? place_target : lead_target;
+        place_time <= periodic ? place_target : lead_target;
         start_time <= base;
         period <= cycle_time;
         result <= base;
@@ -223,8 +247,5 @@ module nt_gate_search
     end
   end
 
-  assign place_time = target;
-  assign busy = state != SEARCH_IDLE;
-  assign done = state == SEARCH_DONE;
 
 endmodule
