@@ -220,7 +220,7 @@ The counters are port counters.
 Registers
 ---------
 
-Port p's registers sit at ``0x9000 + 0x100 * p``.
+The registers of port p (0 to ``NUM_PORTS - 1``) sit at ``0x9000 + 0x100 * p``.
 
 .. list-table::
    :header-rows: 1
@@ -246,4 +246,4 @@ Port p's registers sit at ``0x9000 + 0x100 * p``.
      - 0
      - 2:0 ``VERIFY_STATUS``, 4 ``PREEMPT_ACTIVE``, 5 ``HOLD`` (``hold_request`` in effect)
 
-Other offsets of the region return ``SLVERR``. A change of ``MM_CTRL`` takes effect at the next frame start. ``ADD_FRAG_SIZE`` is read when a fragment boundary is checked, so it should only be changed while preemption is not active. ``MM_VERIFY_TIME`` is read when a verify mPacket is sent.
+Other offsets of the region, and the ports that do not exist in the build, return ``SLVERR``. A change of ``MM_CTRL`` takes effect at the next frame start. ``ADD_FRAG_SIZE`` is read when a fragment boundary is checked, so it should only be changed while preemption is not active. ``MM_VERIFY_TIME`` is read when a verify mPacket is sent.

@@ -15,6 +15,8 @@ Each network port has one port block, ``nt_port``. It holds an express and a pre
      - framing, padding, FCS, deficit idle count, underrun handling, egress timestamp, remote fault
    * - ``nt_crc32``
      - CRC-32 XOR matrix over a parameter number of bytes
+   * - ``nt_crc32_tail``
+     - CRC-32 of a last word of one to eight bytes, one matrix a length
    * - ``nt_ts_offset``
      - time plus a signed port offset, normalized, two cycles late
    * - ``nt_mm_tx``

@@ -26,6 +26,7 @@ module nt_mac_bind;
       .sop          (tx.sop),
       .eop          (tx.eop),
       .err          (tx.err),
+      .start_ok     (tx.start_ok),
       .line_lane0   ({line_txc[0], line_txd[7:0]}),
       .line_lane4   ({line_txc[4], line_txd[39:32]}),
       .on_line      (on_line),

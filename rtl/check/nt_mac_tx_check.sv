@@ -11,6 +11,7 @@ module nt_mac_tx_check
     input logic        sop,
     input logic        eop,
     input logic        err,
+    input logic        start_ok,
     input logic [ 8:0] line_lane0,
     input logic [ 8:0] line_lane4,
     input logic        on_line,
@@ -33,9 +34,11 @@ module nt_mac_tx_check
   // lanes as {control, character}
   assign line_start = line_lane0 == {1'b1, CHAR_START} || line_lane4 == {1'b1, CHAR_START};
 
-  // the source side of the stream
+  // the source side of the stream, where a sop beat offered without its start permit can be
+  // withdrawn whole
   valid_holds :
-  assert property (@(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid && !ready && !(sop && !start_ok) |=> valid && $stable(
       data
   ) && $stable(
       keep

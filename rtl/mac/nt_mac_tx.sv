@@ -62,7 +62,7 @@ module nt_mac_tx
   logic       [    COUNT_W-1:0] byte_count;
   logic       [    COUNT_W-1:0] frame_bytes;
   logic       [            3:0] beat_bytes;
-  logic       [           63:0] beat_data;
+  logic       [            7:0] beat_mask;
   logic                         starting;
   logic                         line_free;
   logic                         control_start;
@@ -90,12 +90,15 @@ module nt_mac_tx
 
   slot_kind_e                   gen_kind;
   logic       [           63:0] gen_data;
+  logic       [            7:0] gen_mask;
   logic       [            3:0] gen_bytes;
   logic                         gen_last;
   logic                         gen_mcrc;
 
   // slot pipeline
   slot_kind_e                   slot0_kind;
+  logic       [           63:0] slot0_raw;
+  logic       [            7:0] slot0_mask;
   logic       [           63:0] slot0_data;
   logic       [            3:0] slot0_bytes;
   logic                         slot0_last;
@@ -156,10 +159,18 @@ module nt_mac_tx
     return count;
   endfunction
 
-  function automatic logic [63:0] mask_bytes(input logic [63:0] data, input logic [3:0] bytes);
+  function automatic logic [7:0] mask_of(input logic [3:0] bytes);
+    logic [7:0] mask;
+    for (int lane = 0; lane < 8; lane++) begin
+      mask[lane] = 4'(lane) < bytes;
+    end
+    return mask;
+  endfunction
+
+  function automatic logic [63:0] mask_bytes(input logic [63:0] data, input logic [7:0] mask);
     logic [63:0] masked;
     for (int lane = 0; lane < 8; lane++) begin
-      masked[8*lane+:8] = (4'(lane) < bytes) ? data[8*lane+:8] : 8'h00;
+      masked[8*lane+:8] = mask[lane] ? data[8*lane+:8] : 8'h00;
     end
     return masked;
   endfunction
@@ -192,13 +203,15 @@ module nt_mac_tx
       && fragment_bytes + COUNT_W'(beat_bytes) < COUNT_W'(MIN_PAYLOAD_BYTES);
 
   assign beat_bytes = tx.eop ? bytes_of(tx.keep) : 4'd8;
-  assign beat_data = mask_bytes(tx.data, beat_bytes);
+  assign beat_mask = mask_of(beat_bytes);
   assign frame_bytes = byte_count + COUNT_W'(beat_bytes);
 
-  // slot generator
+  // Slot generator. The beat's data comes late from the egress stream, so it is registered
+  // unmasked beside a byte mask, and slot 0 applies the mask.
   always_comb begin
     gen_kind  = SLOT_IDLE;
-    gen_data  = beat_data;
+    gen_data  = tx.data;
+    gen_mask  = beat_mask;
     gen_bytes = 4'd8;
     gen_last  = 1'b0;
     gen_mcrc  = 1'b0;
@@ -209,15 +222,18 @@ module nt_mac_tx
         if (control_start) begin
           gen_kind = SLOT_PREAMBLE;
           gen_data = {control_smd, PREAMBLE_WORD[55:0]};
+          gen_mask = '1;
         end else if (starting) begin
           gen_kind = SLOT_PREAMBLE;
           gen_data = {start_smd, PREAMBLE_WORD[55:0]};
+          gen_mask = '1;
         end
       end
       GEN_SUSPEND: begin
         if (resume_start) begin
           gen_kind = SLOT_RESUME;
           gen_data = {resume_code, PREAMBLE_WORD[47:0]};
+          gen_mask = '1;
         end
       end
       GEN_DATA: begin
@@ -245,7 +261,7 @@ module nt_mac_tx
       end
       GEN_PAD: begin
         gen_kind = SLOT_DATA;
-        gen_data = '0;
+        gen_mask = '0;
         if (byte_count + COUNT_W'(WORD_BYTES) >= COUNT_W'(MIN_PAYLOAD_BYTES)) begin
           gen_bytes = 4'(MIN_PAYLOAD_BYTES % WORD_BYTES);
           gen_last  = 1'b1;
@@ -416,7 +432,8 @@ module nt_mac_tx
   end
 
   always_ff @(posedge clk) begin
-    slot0_data  <= gen_data;
+    slot0_raw   <= gen_data;
+    slot0_mask  <= gen_mask;
     slot0_bytes <= gen_bytes;
     slot0_last  <= gen_last;
     slot0_mcrc  <= gen_mcrc;
@@ -424,6 +441,8 @@ module nt_mac_tx
     slot0_stamp <= starting && tx.meta.edit.ts_request;
     slot0_tag   <= tx.meta.edit.ts_tag;
   end
+
+  assign slot0_data = mask_bytes(slot0_raw, slot0_mask);
 
   // slot 1, FCS
   nt_crc32 #(

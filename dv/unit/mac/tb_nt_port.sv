@@ -382,7 +382,7 @@ module tb_nt_port;
 
   // a frame dropped with an error, which the channel sees as one errored byte
   function automatic void expect_error_frame(input int id, input int lane, input rx_err_e err,
-                                             input int counter);
+                                             input port_cnt_e counter);
     rx_expect expected;
     expected = new();
     expected.id = id;
