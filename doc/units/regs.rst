@@ -146,7 +146,7 @@ The first sweep after reset writes every row with its accumulator alone, ignorin
 Verification
 ============
 
-The unit testbench, ``dv/unit/regs/tb_nt_regs.sv``, runs ``nt_regs`` with ``nt_stats`` behind it, a behavioural time base, table server, timestamp sources and counter event sources, and the checkers bound. Its register model is written from the interface reference. It checks every register's reset value and access type, reserved bits, ``SLVERR`` for unmapped addresses, ``wstrb``, write one to clear, address and data in either order with random gaps, random back-pressure on B and R, reads and writes at once, an access in the first cycle after reset, reset in the middle of traffic, the table command rules, the timestamp FIFO order and overflow, the ``TIME_CMD`` pulse cycle, ``TIME_NS`` latching and ``irq``. Every counter read is compared with the event count before the cycle in which the statistics block took it. A pipelined phase presents a second read address while the first read's data is held back, and one write-one-to-clear coincides with a new event on the same bit. One phase counts every counter of every port in every cycle while counters are read back to back, so reads meet the sweep's write-back of the same row. Another drives ``RX_BYTES`` of port 0 past 2^32 while reading it.
+The unit testbench, ``dv/unit/regs/tb_nt_regs.sv``, runs ``nt_regs`` with ``nt_stats`` behind it, a behavioural time base, table server, timestamp sources and counter event sources, and the checkers bound. Its register model is written from the interface reference. It checks every register's reset value and access type, reserved bits, ``SLVERR`` for unmapped addresses, ``wstrb``, write one to clear, address and data in either order with random gaps, random back-pressure on B and R, reads and writes at once, an access in the first cycle after reset, reset in the middle of traffic, the table command rules, the timestamp FIFO order and overflow, the ``TIME_CMD`` pulse cycle, ``TIME_NS`` latching and ``irq``. Every counter read is compared with the event count before the cycle in which the statistics block took it. A pipelined phase presents a second read address while the first read's data is held back, and one write-one-to-clear coincides with a new event on the same bit. One phase counts every counter of every port in every cycle while counters are read back to back, so reads meet the sweep's write-back of the same row. Another drives ``RX_BYTES`` of port 0 past 2^32 while reading it. That counter is first loaded at ``0xFEF0_0000`` by a write into its RAM row, made in the cycle after the sweep has written the row back while no event counts, because counting there from zero would take 524,000 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -156,14 +156,14 @@ The unit testbench, ``dv/unit/regs/tb_nt_regs.sv``, runs ``nt_regs`` with ``nt_s
      - Result
    * - ``make test-regs``
      - eight ports
-     - passes, about 550,000 cycles
+     - passes, 101,336 cycles
    * - ``make test-regs_p4``
      - four ports, minimum sizes
-     - passes, about 550,000 cycles
+     - passes
 
 The checkers ``nt_regs_check``, ``nt_regs_txts_check`` and ``nt_stats_check`` assert the AXI4-Lite rules on both channels (valid held until ready with a stable payload, responses only for taken requests, one read open), the table and counter read handshakes (held until ready, one open, none before initialization), the ``irq`` level, the FIFO fill, the sweep bound and accumulator overflow.
 
-The statistics testbench, ``dv/unit/stats_family/tb_nt_stats_family.sv``, runs ``nt_stats`` alone with its checkers and the register bus checker bound. Its reference of every family row and every port counter is written from the interface reference. It first drives every family and every port at one event a cycle, leaving about one cycle in eight free of events as a maintenance slot would, except that the recovery family takes two events in every other cycle and one, as a scan visit, in each free cycle. Each family puts 15 of every 16 events on one row with all eight counters counting, the odd ones 8,191 bytes at a time, and every port counts all 32 counters with 8,191 bytes on ``RX_BYTES`` and ``TX_BYTES``. While those byte counters pass 2^32 it copies the rows of the four families in turn and reads the port byte counters back to back. A copy must equal a value its row held between the ``FAMILY_SELECT`` write and the answer, and must be answered within 8 cycles of the first cycle after the write that leaves the family a part free (the second such cycle for the two-part recovery family, which never goes a cycle without an event in this phase). A port counter read must equal a value the counter held between the request and the answer. Every family must be copied at least once in the 4 MiB below 2^32 and once in the 4 MiB above. A phase of random events on random rows follows, with copies of random rows and of each family's last row, refused rows and offsets, and a write to a count register. The test also copies a row during the clear, which must read zero, and reads every counter exactly once events stop. The offsets of ``include/nt_regs.h`` are compared with the interface reference through a C++ file compiled into the testbench.
+The statistics testbench, ``dv/unit/stats_family/tb_nt_stats_family.sv``, runs ``nt_stats`` alone with its checkers and the register bus checker bound. Its reference of every family row and every port counter is written from the interface reference. It first drives every family and every port at one event a cycle, leaving about one cycle in eight free of events as a maintenance slot would, except that the recovery family takes two events in every other cycle and one, as a scan visit, in each free cycle. Each family puts 15 of every 16 events on one row with all eight counters counting, the odd ones 8,191 bytes at a time, and every port counts all 32 counters with 8,191 bytes on ``RX_BYTES`` and ``TX_BYTES``. Those byte counters start at 2^32 minus 256 MiB, loaded into the RAM tiles before the phase (the first part of the recovery family, and a port row in the cycle after the sweep has written it back), so the phase lasts about 40,000 cycles instead of the 671,000 that counting from zero takes. While the byte counters pass 2^32 it copies the rows of the four families in turn and reads the port byte counters back to back. A copy must equal a value its row held between the ``FAMILY_SELECT`` write and the answer, and must be answered within 8 cycles of the first cycle after the write that leaves the family a part free (the second such cycle for the two-part recovery family, which never goes a cycle without an event in this phase). A port counter read must equal a value the counter held between the request and the answer. Every family must be copied at least once in the 4 MiB below 2^32 and once in the 4 MiB above. A phase of random events on random rows follows, with copies of random rows and of each family's last row, refused rows and offsets, and a write to a count register. The test also copies a row during the clear, which must read zero, and reads every counter exactly once events stop. The offsets of ``include/nt_regs.h`` are compared with the interface reference through a C++ file compiled into the testbench.
 
 .. list-table::
    :header-rows: 1
@@ -173,11 +173,11 @@ The statistics testbench, ``dv/unit/stats_family/tb_nt_stats_family.sv``, runs `
      - Result
    * - ``make test-stats_family``
      - eight ports, 1,024 meters
-     - passes, 671,520 cycles
+     - passes, 76,926 cycles
    * - ``make test-stats_family_p4``
      - four ports, 256 meters
      - passes, 35,449 cycles without the carry phase
 
-Both also pass under Verilator (``SIM=verilator``). The carry phase cannot be shortened, because the byte fields carry at most 8,191 bytes an event, and the default simulator runs this testbench at 1,400 to 2,300 cycles a second, so ``make test-stats_family`` took 300 to 500 seconds there on a shared machine against 10 seconds under Verilator. The four-port build therefore skips the carry phase.
+Both also pass under Verilator (``SIM=verilator``). The four-port build skips the carry phase. With the counters loaded near 2^32, ``make test-stats_family`` took 24 s of processor time under the default simulator, against 300 to 500 seconds when the phase counted from zero.
 
 Every unit register block answers through ``nt_reg_bus_ack``, and ``nt_reg_bus_ack_check`` is bound to it in the unit tests of those blocks and at the top level. It asserts that every request is answered in the next cycle (a held ``FAMILY_SELECT`` write in the cycle after its copy), that nothing is answered without a request or in the cycle after reset, that no write arrives while one is held, and that the error flags and read data are zero outside an answer.

@@ -67,7 +67,15 @@ module nt_stats
       .clear_done(family_clear_done)
   );
 
-  assign clear_done = port_clear_done && &family_clear_done;
+  // The flags are joined in a register, because the RAM's read enable and the register file's
+  // command paths wait on the result.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clear_done <= 1'b0;
+    end else begin
+      clear_done <= port_clear_done && &family_clear_done;
+    end
+  end
 
   localparam int ROWS = MAX_DEST * PORT_CNT_NUM;
   localparam int ROW_W = $clog2(ROWS);

@@ -29,6 +29,17 @@ module nt_stats_family
   typedef logic [FAMILY_CNT_NUM-1:0][HIGH_W-1:0] highs_t;
   typedef logic [FAMILY_CNT_NUM-1:0][STEP_W-1:0] steps_t;
 
+  // high bits plus one, each half incremented alone and the upper half chosen by the lower's carry
+  localparam int SPLIT_W = HIGH_W / 2;
+
+  function automatic logic [HIGH_W-1:0] plus_one(input logic [HIGH_W-1:0] value);
+    logic [         SPLIT_W:0] low;
+    logic [HIGH_W-SPLIT_W-1:0] high;
+    low  = {1'b0, value[SPLIT_W-1:0]} + 1'b1;
+    high = value[HIGH_W-1:SPLIT_W] + 1'b1;
+    return {low[SPLIT_W] ? high : value[HIGH_W-1:SPLIT_W], low[SPLIT_W-1:0]};
+  endfunction
+
   // the index bits above the family's rows are zero by the units' own ranges
   logic unused_index;
 
@@ -55,7 +66,15 @@ module nt_stats_family
     end
   end
 
-  assign clear_done = !clearing;
+  // Done is shown a cycle after the clear ends, from a register of its own, because clearing
+  // drives every write select of the RAMs and the register file's commands wait on done.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clear_done <= 1'b0;
+    end else begin
+      clear_done <= !clearing;
+    end
+  end
 
   // events to parts; a lone event goes to a part the copy has already read
   family_ev_t [PARTS-1:0] part_ev;
@@ -119,8 +138,9 @@ module nt_stats_family
     end
   end
 
-  // read, add and write of each part; the ram's read data is registered before any logic, so
-  // the wires from the macros and the add each have a cycle
+  // Read, add and write of each part. The RAM's read data is registered before any logic, so the
+  // wires from the macros and the add each have a cycle, and the high bits are incremented ahead
+  // of the low sum's carry, which then only selects.
   for (genvar part = 0; part < PARTS; part++) begin : g_part
     logic                           take_event;
     row_t                           s0_row;
@@ -146,6 +166,7 @@ module nt_stats_family
     lows_t                          s3_low;
     logic      [FAMILY_CNT_NUM-1:0] s3_carry;
     highs_t                         s3_high_base;
+    highs_t                         s3_high_next;
     highs_t                         s3_high;
     counters_t                      s3_data;
     counters_t                      s5_data;
@@ -198,8 +219,8 @@ module nt_stats_family
       s2_from_s5 <= s4_event[part] && s4_row[part] == s1_row;
     end
 
-    // stage 2: the row from the ram or a newer write, and the low bits of the sum; the high bits
-    // take only the carry, one stage later
+    // stage 2: the row from the ram or a newer write, the low bits of the sum and the high bits
+    // plus one
     always_comb begin
       for (int n = 0; n < FAMILY_CNT_NUM; n++) begin
         s2_base_low[n]  = s2_ram[n][LOW_W-1:0];
@@ -222,6 +243,7 @@ module nt_stats_family
       s3_high_base <= s2_base_high;
       for (int n = 0; n < FAMILY_CNT_NUM; n++) begin
         {s3_carry[n], s3_low[n]} <= (LOW_W + 1)'(s2_base_low[n]) + (LOW_W + 1)'(s2_steps[n]);
+        s3_high_next[n] <= plus_one(s2_base_high[n]);
       end
       s4_row[part] <= s3_row;
       s4_data[part] <= s3_data;
@@ -231,7 +253,7 @@ module nt_stats_family
     // stage 3: the high bits, then the write
     always_comb begin
       for (int n = 0; n < FAMILY_CNT_NUM; n++) begin
-        s3_high[n] = s3_high_base[n] + HIGH_W'(s3_carry[n]);
+        s3_high[n] = s3_carry[n] ? s3_high_next[n] : s3_high_base[n];
         s3_data[n] = {s3_high[n], s3_low[n]};
       end
     end

@@ -1071,9 +1071,24 @@ module tb_nt_regs;
     full_rate = 0;
   endtask
 
+  // Counting to near 2^32 takes 524,000 cycles, so the counter is loaded into its RAM row in the
+  // cycle after the sweep has written the row back while no event counts, and the next visit of
+  // the sweep starts from the new value.
+  localparam logic [63:0] CARRY_START = 64'h0_FEF0_0000;
+  localparam int CARRY_ROW = int'(CNT_RX_BYTES);
+
+  task automatic counter_load_near_carry();
+    idle(4);
+    while (!(stats.ram_write_enable && int'(stats.ram_write_addr) == CARRY_ROW)) @(negedge clk);
+    @(negedge clk);
+    stats.u_ram.g_tiles.g_row[0].g_column[0].u_tile.mem[CARRY_ROW] = CARRY_START;
+    counter_model[0][CNT_RX_BYTES] = CARRY_START;
+  endtask
+
   // drive RX_BYTES of port 0 past 2^32 while reading it, so the high word changes under reads
   task automatic counter_carry_test();
     int reads = 0;
+    counter_load_near_carry();
     bytes_flood = 1;
     while (counter_model[0][CNT_RX_BYTES] < 64'h0_FF00_0000) idle(1000);
     while (counter_model[0][CNT_RX_BYTES] < 64'h1_0040_0000) begin

@@ -18,6 +18,8 @@ module tb_nt_stats_family;
   localparam logic [63:0] NEAR = 64'h0040_0000;
   localparam int COPY_BOUND = 8;
   localparam int RANDOM_CYCLES = 40_000;
+  localparam logic [63:0] CARRY_START = CARRY - 64 * NEAR;
+  localparam int TILE_DEPTH = 128;
 
   // family region offsets, from the interface reference
   localparam logic [11:0] FAMILY_SELECT = 12'h000;
@@ -388,6 +390,55 @@ module tb_nt_stats_family;
     return 1;
   endfunction
 
+  // Counting from zero to 2^32 takes 671,000 cycles, so the byte counters of the carry phase are
+  // loaded into the RAM tiles at CARRY_START while no event counts. A port row is loaded in the
+  // cycle after the sweep has written it back, so the next visit starts from the new value, and
+  // only the first part of the recovery family is loaded, since a copy adds the two.
+  event load_families;
+
+  for (genvar f = 0; f < FAMILY_NUM; f++) begin : g_load_family
+    localparam int ROWS_F = f == int'(FAMILY_FILTER) ? FILTER_COUNT
+        : f == int'(FAMILY_METER) ? METER_COUNT : FRER_COUNT;
+
+    for (genvar tile = 0; tile < ROWS_F / TILE_DEPTH; tile++) begin : g_tile
+      always @(load_families) begin
+        if (hot_row[f] / TILE_DEPTH == tile) begin
+          dut.g_family[f].u_family.g_part[0].u_ram.g_tiles.g_row[tile].g_column[1].u_tile
+              .mem[hot_row[f]%TILE_DEPTH] = CARRY_START;
+        end
+      end
+    end
+  end
+
+  task automatic load_port_row(int row);
+    while (!(dut.ram_write_enable && int'(dut.ram_write_addr) == row)) @(negedge clk);
+    @(negedge clk);
+    case (row / TILE_DEPTH)
+      0: dut.u_ram.g_tiles.g_row[0].g_column[0].u_tile.mem[row%TILE_DEPTH] = CARRY_START;
+      1: dut.u_ram.g_tiles.g_row[1].g_column[0].u_tile.mem[row%TILE_DEPTH] = CARRY_START;
+      default: dut.u_ram.g_tiles.g_row[2].g_column[0].u_tile.mem[row%TILE_DEPTH] = CARRY_START;
+    endcase
+  endtask
+
+  task automatic load_near_carry();
+    idle(8);
+    ->load_families;
+    for (int f = 0; f < FAMILY_NUM; f++) begin
+      row_t value;
+      value = family_value(f, hot_row[f]);
+      value[1] = CARRY_START;
+      family_model[f][hot_row[f]] = value;
+    end
+    for (int p = 0; p < MAX_DEST; p++) begin
+      if (!port_present(p)) continue;
+      load_port_row(p * COUNTERS_A_PORT + int'(CNT_RX_BYTES));
+      load_port_row(p * COUNTERS_A_PORT + int'(CNT_TX_BYTES));
+      port_model[p][CNT_RX_BYTES] = CARRY_START;
+      port_model[p][CNT_TX_BYTES] = CARRY_START;
+    end
+    @(negedge clk);
+  endtask
+
   // copies of each family's hot row while its byte counters pass 2^32
   int below_carry[FAMILY_NUM];
   int above_carry[FAMILY_NUM];
@@ -556,6 +607,7 @@ module tb_nt_stats_family;
 
     // byte counters of every family and every port past 2^32, at one event a cycle
     if (CARRY_PHASE) begin
+      load_near_carry();
       mode = MODE_CARRY;
       fork
         family_carry_reads();
