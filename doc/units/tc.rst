@@ -44,7 +44,7 @@ A beat whose field needs the next beat is offered to the MAC only when that beat
    * - c
      - the MAC decides the start and makes the preamble slot; the stage takes the ``sop`` beat, the frame's plan from ``meta.edit``, ``start_elapsed``, ``meta.ingress_elapsed`` and ``TX_TS_OFFSET``
    * - c + 1
-     - the MAC takes beat 0; the count difference E - I registered, and a cycle later the residence R = (E - I) + offset, 48 bits each
+     - the MAC takes beat 0; E, the negated I and the offset are reduced to two rows and the low 24 bits summed, and a cycle later the high 24 bits give the residence R = (E - I) + offset, 48 bits
    * - c + 1 + k
      - the MAC takes beat k; the correction, checksum and trailer octets of beat k and of beat k + 1 are written
    * - c + 4
@@ -77,7 +77,7 @@ The MAC's start decision is unchanged, so the start of every frame on the line i
      - 1,777 gaps averaging 11.93 bytes and 1,114 averaging 11.98, none outside 9 to 15
      - ``make test-top_line_rate``
 
-Two new combinational paths come with the stage, and no synthesis has been run on them. The MAC's start decision now drives the stage's ``ready`` for the ``sop`` beat, so the path runs from the egress start permit (gate state and the fit of the frame) through the MAC's start to the egress stream's ``ready``. The carry of the correction runs from the egress stream's data through the octet select and a 64-bit add into the MAC's slot register.
+Two combinational paths come with the stage, and ``make synth`` times them only within the whole design (known issues, One-step transparent clock timing). The MAC's start decision now drives the stage's ``ready`` for the ``sop`` beat, so the path runs from the egress start permit (gate state and the fit of the frame) through the MAC's start to the egress stream's ``ready``. The carry of the correction runs from the egress stream's data through the octet select and a 64-bit add into the MAC's slot register.
 
 Checks
 ======

@@ -16,6 +16,8 @@ module nt_tc_patch
   localparam int INDEX_W = LEN_W - 3;
   localparam int POS_W = 17;
   localparam int SCALED_W = 48;
+  localparam int HALF_W = SCALED_W / 2;
+  localparam int HIGH_W = SCALED_W - HALF_W;
   localparam int WINDOW = 16;
   localparam logic [15:0] MIN_MESSAGE = 16'd44;
 
@@ -46,7 +48,11 @@ module nt_tc_patch
   elapsed_t                 egress_count;
   elapsed_t                 ingress_count;
   logic      [        31:0] offset_ns;
-  logic      [SCALED_W-1:0] count_diff;
+  logic      [SCALED_W-1:0] part_sum;
+  logic      [SCALED_W-1:0] part_carry;
+  logic      [    HALF_W:0] low_sum;
+  logic      [  HIGH_W-1:0] high_sum;
+  logic      [  HIGH_W-1:0] high_carry;
   logic      [SCALED_W-1:0] residence;
 
   // field places in the frame
@@ -246,10 +252,29 @@ module nt_tc_patch
   end
 
   // Residence is needed from the third beat on, which is held no sooner than three cycles after
-  // the start, so the difference of the counts and the offset add get a cycle each.
+  // the start. The egress count, the negated ingress count and the offset are summed over those
+  // two cycles, one carry-save row and the low half first, then the high half.
+  always_comb begin
+    logic [SCALED_W-1:0] egress_bits;
+    logic [SCALED_W-1:0] negated;
+    logic [SCALED_W-1:0] scaled_offset;
+    egress_bits = egress_count;
+    negated = ~ingress_count;
+    scaled_offset = {offset_ns, 16'd0};
+    part_sum = egress_bits ^ negated ^ scaled_offset;
+    part_carry = {
+      (egress_bits[SCALED_W-2:0] & negated[SCALED_W-2:0])
+          | (egress_bits[SCALED_W-2:0] & scaled_offset[SCALED_W-2:0])
+          | (negated[SCALED_W-2:0] & scaled_offset[SCALED_W-2:0]),
+      1'b1
+    };
+  end
+
   always_ff @(posedge clk) begin
-    count_diff <= egress_count - ingress_count;
-    residence  <= count_diff + {offset_ns, 16'd0};
+    low_sum <= {1'b0, part_sum[HALF_W-1:0]} + {1'b0, part_carry[HALF_W-1:0]};
+    high_sum <= part_sum[SCALED_W-1:HALF_W];
+    high_carry <= part_carry[SCALED_W-1:HALF_W];
+    residence <= {high_sum + high_carry + HIGH_W'(low_sum[HALF_W]), low_sum[HALF_W-1:0]};
   end
 
   assign correction_pos = POS_W'(ptp_offset) + POS_W'(8);
