@@ -2,7 +2,10 @@ module nt_meter_check
   import nt_pkg::*;
   import nt_classify_pkg::*;
   import nt_meter_pkg::*;
-(
+#(
+    parameter  int METER_COUNT = 1024,
+    localparam int INDEX_W     = $clog2(METER_COUNT)
+) (
     input logic                       clk,
     input logic                       rst_n,
     input logic                       cmd_take,
@@ -14,7 +17,9 @@ module nt_meter_check
     input pipe_rec_t                  in_rec,
     input logic                       clear_done,
     input logic                       write_enable,
+    input logic         [INDEX_W-1:0] write_index,
     input meter_entry_t               write_data,
+    input logic         [INDEX_W-1:0] loop_index,
     input meter_state_t               loop_state,
     input meter_cfg_t                 loop_cfg,
     input logic                       loop_busy
@@ -80,9 +85,39 @@ module nt_meter_check
   record_had_early :
   assert property (@(posedge clk) disable iff (!rst_n)
       in_valid && in_rec.meter_valid && !in_rec.discard && !in_rec.stream_bypass |->
-          $past(early_valid, 2) && $past(early_index, 2) == in_rec.meter);
+          $past(
+      early_valid, 2
+  ) && $past(
+      early_index, 2
+  ) == in_rec.meter);
 
   clear_stays_done :
   assert property (@(posedge clk) disable iff (!rst_n) clear_done |=> clear_done);
+
+  // every meter as last written, beside the ram
+  meter_entry_t written[METER_COUNT];
+  meter_entry_t latest;
+
+  always_ff @(posedge clk) begin
+    if (write_enable) begin
+      written[write_index] <= write_data;
+    end
+  end
+
+  assign latest = write_enable && write_index == loop_index ? write_data : written[loop_index];
+
+  // the stamp is not compared, because the loop carries none
+  logic unused_stamp;
+
+  assign unused_stamp = ^latest.stamp;
+
+  // the loop works on the latest state of its meter, the write in the cycle ahead included
+  loop_state_is_latest :
+  assert property (@(posedge clk) disable iff (!rst_n) loop_busy |-> loop_state == latest.state)
+  else $error("meter %0d updated from a stale state", loop_index);
+
+  loop_cfg_is_latest :
+  assert property (@(posedge clk) disable iff (!rst_n) loop_busy |-> loop_cfg == latest.cfg)
+  else $error("meter %0d updated with a stale configuration", loop_index);
 
 endmodule
