@@ -86,14 +86,14 @@ Cycle 0 is the cycle in which ``req.ready`` picks a request. A record "in cycle 
      - counter events
      -
 
-Cycles 7 to 9 are the stream filter and gate (``u_filter_gate``), described in their own unit document. The other reserved cycles are ``nt_pipe_delay`` instances (``u_stream_id_stages`` for cycles 5 and 6, ``u_meter_frer_stages`` for 10 to 12). Stream identification will run beside the forwarding lookups from cycle 1 and join the record in cycle 6. A later unit replaces one instance and keeps its latency, so no other stage moves. The record's ``discard`` flag is set from cycle 4 for a receive error, a frame without buffer and a VLAN drop. The meter and recovery stages must read it, so that a discarded frame takes no meter tokens and marks no sequence number as seen.
+Stream identification (``u_stream_id``) runs beside the forwarding lookups and its result joins the record in cycle 7. Cycles 7 to 9 are the stream filter and gate (``u_filter_gate``), 10 and 11 the flow meter (``u_meter``) and 12 frame replication and elimination (``u_frer``), each described in its own unit document. The record crosses the remaining cycles in ``nt_pipe_delay`` instances: ``u_lookup_delay`` from cycle 2 to 4, ``u_stream_id_stages`` from 4 to 7 and ``u_admit_delay`` from 14 to 16. The record's ``discard`` flag is set in cycle 4 for a receive error, a frame without buffer and a VLAN drop, and the meter and recovery stages read it, so a discarded frame takes no meter tokens and marks no sequence number as seen.
 
 Arbitration
 ===========
 
 The arbiter ranks each valid request as aged (age of ``ARB_AGE_LIMIT`` or more), express (an even channel below the host channel) or other, and orders requests of one rank by age, ties going to the lower channel. Age is the 8-bit cycle counter minus ``arrival``, and the counter is zero in the first cycle after reset.
 
-The pairwise order is formed without a subtraction ahead of the comparators. An arrival above the counter was made before the counter wrapped, so it is older than any arrival at or below the counter, and two arrivals on the same side of the counter compare directly. The age itself is only needed for the rank, which is computed in parallel. Each channel's grant is the AND of its 16 pairwise wins, and the record is selected by an AND-OR of the one-hot grant. The path is one 8-bit compare, the rank merge, a 16-input AND and the 17-way select. It has not been synthesized yet.
+The pairwise order is formed without a subtraction ahead of the comparators. An arrival above the counter was made before the counter wrapped, so it is older than any arrival at or below the counter, and two arrivals on the same side of the counter compare directly. The age itself is only needed for the rank, which is computed in parallel. Each channel's grant is the AND of its 16 pairwise wins, and the record is selected by an AND-OR of the one-hot grant. The path is one 8-bit compare, the rank merge, a 16-input AND and the 17-way select. It has been synthesized only within the whole design (``make synth``), not alone.
 
 Wait bound
 ----------
@@ -230,9 +230,9 @@ Limitations
 
 A frame that the flow meter or frame elimination drops still learns its source address, because its learn is committed in cycle 10.
 
-The forwarding select of cycle 3 chooses among nine 288-bit pending sets by 11-bit set compares. It has not been synthesized yet.
+The forwarding select of cycle 3 chooses among nine 288-bit pending sets by 11-bit set compares. It has been synthesized only within the whole design, not alone.
 
 The testbench reference does not follow aging sweeps slot by slot. With aging enabled it checks only that an entry learned once is removed between one and two periods (plus one sweep) later, and it compares no table answers or verdicts in that phase.
 
-The arbitration path has not been measured by a make target of the project.
+The arbitration path has not been measured alone by a make target of the project.
 

@@ -1,5 +1,6 @@
 #include <algorithm>
 #include <cstdio>
+#include <initializer_list>
 #include <map>
 #include <set>
 
@@ -1181,6 +1182,180 @@ void test_frer(Bench &bench) {
 }
 
 
+// frames with an S-tag alone, with and without an R-TAG, flooded in their port's VLAN: ports that push a C-tag
+// ahead of the S-tag and ports that leave the frame as received, each with R-TAG insert, rewrite and strip
+void test_vlan_stag(Bench &bench) {
+  begin(bench);
+  learn_stations(bench);
+  admin_gate(bench, 0, true);
+  write_filter(bench, 0, 0, 0);
+
+  const int vid = 40;
+  const uint16_t network = static_cast<uint16_t>((1u << NUM_PORTS) - 1);
+  const int pushing[] = {1, 3 % NUM_PORTS};
+  uint16_t untagged = network;
+  for (int port : pushing) untagged = static_cast<uint16_t>(untagged & ~(1u << port));
+  bench.write_vlan(vid, network, untagged);
+  const int sources[] = {0, NUM_PORTS - 1};
+  for (int port : sources) {
+    bench.write(reg::port(port, reg::PORT_VLAN), static_cast<uint32_t>(vid) | 5u << 12);
+    id_port(bench, port, KEY_NULL);
+  }
+
+  // a null stream on broadcast in VID 40 inserts on a pushing and a plain port and strips on another such pair
+  HandleRecord record = filter_record(0);
+  record.seqgen_valid = true;
+  record.seqgen = 3;
+  record.rtag_insert = static_cast<uint16_t>(1u << 3 % NUM_PORTS | 1u << 2);
+  record.rtag_strip = static_cast<uint16_t>(1u << 1 | 1u << (NUM_PORTS - 2));
+  simple_stream(bench, KEY_NULL, BROADCAST, vid, 40, record);
+  std::array<uint32_t, 8> next{};
+  next[0] = 65533;
+  bench.table(TABLE_SEQGEN, OP_WRITE, 3, next);
+
+  // unknown unicast floods in the same VID without a stream entry
+  const uint64_t unknown = 0x02CC00000040ull;
+  const int lengths[] = {64, 65, 70, 127, 300, 1500};
+  uint16_t number = 65530;
+  int sent = 0;
+  for (int length : lengths) {
+    for (bool carries_rtag : {false, true}) {
+      for (uint64_t destination : {BROADCAST, unknown}) {
+        int from = sources[sent % 2];
+        int pcp = sent % 8;
+        // the R-TAG adds six octets, so the frame keeps its length on the line
+        int body = length - FCS - (carries_rtag ? RTAG_BYTES : 0);
+        std::vector<uint8_t> data = udp_frame(destination, station_mac(from, 4), body, next_id++,
+                                              {VlanTag{TPID_STAG, pcp, sent % 3 == 0, 100 + sent}});
+        if (carries_rtag) data = with_rtag(data, number++);
+        bench.send(from, line(data, 24));
+        sent++;
+      }
+    }
+  }
+  bench.drain(DRAIN_LIMIT);
+  bench.check_family(FAMILY_SEQGEN, 3);
+  printf("S-tag: %d frames with an S-tag alone, half of them with an R-TAG\n", sent);
+  bench.finish(DRAIN_LIMIT);
+}
+
+// numbers sent on one recovery path
+struct WrapPath {
+  int port = 0;
+  std::vector<int> numbers;
+};
+
+// recovery across the wrap of the sequence number: 65,535 then 0 at one function, a number lost after the wrap,
+// and a reset timeout; then two paths across the wrap with losses on each, and the match algorithm
+void test_frer_wrap(Bench &bench) {
+  begin(bench);
+  learn_stations(bench);
+  admin_gate(bench, 0, true);
+  write_filter(bench, 0, 0, 0);
+  const uint32_t tick = 100;
+  const uint32_t reset_ticks = 10;
+  bench.write(reg::FRER_TICK, tick);
+
+  const int first_in = 4 % NUM_PORTS, second_in = 5 % NUM_PORTS, listener = 6 % NUM_PORTS;
+  id_port(bench, first_in, KEY_NULL);
+  id_port(bench, second_in, KEY_NULL);
+  const uint32_t vector_function = 7, match_function = 8;
+  const uint64_t vector_destination = 0x02BB00000057ull, match_destination = 0x02BB00000058ull;
+  for (uint32_t function : {vector_function, match_function}) {
+    uint64_t destination = function == vector_function ? vector_destination : match_destination;
+    bench.add_static(destination, 1, static_cast<uint16_t>(1u << listener));
+    HandleRecord record = filter_record(0);
+    record.recovery_valid = true;
+    record.recovery = function;
+    record.rtag_strip = static_cast<uint16_t>(1u << listener);
+    simple_stream(bench, KEY_NULL, destination, 1, 50 + function, record);
+  }
+  write_recovery(bench, vector_function, false, 4, false, reset_ticks);
+  write_recovery(bench, match_function, true, 2, false, reset_ticks);
+
+  std::map<uint64_t, int> number_of;
+  std::vector<uint64_t> heard;
+  bench.on_egress = [&](const GmiiReceived &received, const TxFrame &) {
+    if (received.port == listener) heard.push_back(frame_number(received.data));
+  };
+  // both paths carry the same frame for a number; a path leaves out the numbers it loses
+  auto send_paths = [&](uint64_t destination, const std::vector<WrapPath> &paths) {
+    std::map<int, std::vector<uint8_t>> frames;
+    for (const WrapPath &path : paths) {
+      for (int number : path.numbers) {
+        if (!frames.count(number)) {
+          frames[number] = with_rtag(udp_frame(destination, station_mac(path.port, 5), 120, next_id++),
+                                     static_cast<uint16_t>(number));
+          number_of[frame_number(frames[number])] = number;
+        }
+        bench.send(path.port, line(frames[number], 40));
+      }
+    }
+    bench.drain(DRAIN_LIMIT);
+  };
+  auto pause_past_reset = [&]() { bench.run(reset_ticks * tick + tick + 2200); };
+  // the order of two copies picked in one slot follows the arbitration, so two paths are compared as a set
+  auto expect_heard = [&](const char *what, std::vector<int> wanted, bool in_order) {
+    std::vector<int> got;
+    for (uint64_t id : heard) got.push_back(number_of.count(id) ? number_of[id] : -1);
+    heard.clear();
+    if (!in_order) {
+      std::sort(got.begin(), got.end());
+      std::sort(wanted.begin(), wanted.end());
+    }
+    if (got != wanted) {
+      std::string text = std::string(what) + ": listener heard";
+      for (int number : got) text += " " + std::to_string(number);
+      text += ", wanted";
+      for (int number : wanted) text += " " + std::to_string(number);
+      bench.error(text);
+    }
+  };
+
+  // counts worked out by hand from the vector algorithm, beside the model's
+  auto expect_counts = [&](const char *what, std::initializer_list<std::pair<int, uint64_t>> counts) {
+    bench.write(reg::FAMILY_SELECT, static_cast<uint32_t>(FAMILY_RECOVERY) << 16 | vector_function);
+    for (const auto &[n, wanted] : counts) {
+      uint64_t low = bench.read(reg::FAMILY_COUNT_LO + 8 * static_cast<uint32_t>(n));
+      uint64_t high = bench.read(reg::FAMILY_COUNT_LO + 8 * static_cast<uint32_t>(n) + 4);
+      if ((high << 32 | low) != wanted)
+        bench.error(std::string(what) + ": recovery counter " + std::to_string(n) + " reads " +
+                    std::to_string(high << 32 | low) + ", wanted " + std::to_string(wanted));
+    }
+  };
+  constexpr int PASSED = 0, OUT_OF_ORDER = 2, LOST = 4, RESETS = 6;
+
+  // one path: 65,534, 1, 3 and 4 never come, and each counts as lost when it leaves the history of 4, after the wrap
+  send_paths(vector_destination, {{first_in, {65532, 65533, 65535, 0, 2, 5, 6, 7, 8}}});
+  expect_heard("one path across the wrap", {65532, 65533, 65535, 0, 2, 5, 6, 7, 8}, true);
+  read_recovery(bench, vector_function);
+  bench.check_family(FAMILY_RECOVERY, static_cast<int>(vector_function));
+  expect_counts("one path", {{PASSED, 9}, {OUT_OF_ORDER, 3}, {LOST, 4}, {RESETS, 0}});
+  pause_past_reset();
+  read_recovery(bench, vector_function);
+  bench.check_family(FAMILY_RECOVERY, static_cast<int>(vector_function));
+  expect_counts("pause after one path", {{RESETS, 1}});
+
+  // two paths after the reset, each losing numbers around the wrap, 65,535 and 2 lost on both
+  send_paths(vector_destination, {{first_in, {65532, 65533, 0, 1, 3, 4}}, {second_in, {65532, 65534, 0, 3, 4, 5}}});
+  expect_heard("two paths across the wrap", {65532, 65533, 65534, 0, 1, 3, 4, 5}, false);
+  read_recovery(bench, vector_function);
+  pause_past_reset();
+  read_recovery(bench, vector_function);
+  bench.check_family(FAMILY_RECOVERY, static_cast<int>(vector_function));
+  expect_counts("two paths", {{PASSED, 17}, {LOST, 5}, {RESETS, 2}});
+
+  // the match algorithm discards only the repeat of the last number, across the wrap as elsewhere
+  send_paths(match_destination, {{first_in, {65534, 65535, 65535, 0, 0, 1, 65535, 2}}});
+  expect_heard("match across the wrap", {65534, 65535, 0, 1, 65535, 2}, true);
+  read_recovery(bench, match_function);
+  bench.check_family(FAMILY_RECOVERY, static_cast<int>(match_function));
+  bench.on_egress = nullptr;
+
+  bench.model.stream.settle(bench.cycle);
+  bench.finish(DRAIN_LIMIT);
+}
+
 // reset in mid-traffic with the per-stream state in use, and access in the first cycle after reset
 void stream_setup(Bench &bench) {
   admin_gate(bench, 0, true);
@@ -1556,6 +1731,8 @@ const std::vector<TopTest> &top_stream_tests() {
       {"meter", test_meter, 600000},
       {"meter_rate", test_meter_rate, 1200000},
       {"frer", test_frer, 600000},
+      {"frer_wrap", test_frer_wrap, 200000},
+      {"vlan_stag", test_vlan_stag, 150000},
       {"stream_reset", test_stream_reset, 400000},
       {"stream_regression", test_stream_regression, 400000},
       {"stats", test_stats, 600000},

@@ -62,8 +62,9 @@ module nt_bridge
   if (!(NUM_PORTS inside {4, 8})) begin : g_bad_ports
     $error("NUM_PORTS must be 4 or 8");
   end
-  if (STREAM_TABLE_SIZE < 1024 || STREAM_TABLE_SIZE > 8192) begin : g_bad_stream_table
-    $error("STREAM_TABLE_SIZE must lie in 1024 to 8192");
+  if (STREAM_TABLE_SIZE < 1024 || STREAM_TABLE_SIZE > 8192 ||
+      (STREAM_TABLE_SIZE & (STREAM_TABLE_SIZE - 1)) != 0) begin : g_bad_stream_table
+    $error("STREAM_TABLE_SIZE must be a power of two from 1024 to 8192");
   end
   if (METER_COUNT < 256 || METER_COUNT > 4096) begin : g_bad_meters
     $error("METER_COUNT must lie in 256 to 4096");

@@ -59,27 +59,29 @@ module tb_nt_classify #(
   assign frer_bus.rd_addr = '0;
   logic [nt_regs_pkg::IRQ_W-1:nt_regs_pkg::IRQ_UNIT_FIRST] irq_event;
   family_ev_t [FAMILY_NUM-1:0] family_ev;
+  family_ev_t individual_ev;
 
   nt_classify #(
       .NUM_PORTS(NUM_PORTS)
   ) dut (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .cfg       (cfg),
-      .time_in   (time_now.sink),
-      .req       (req.sink),
-      .verdict   (verdict.source),
-      .admit     (admit.client),
-      .enq       (enq.source),
-      .tbl       (tbl.server),
-      .stream_bus(stream_bus.device),
-      .filter_bus(filter_bus.device),
-      .meter_bus (meter_bus.device),
-      .frer_bus  (frer_bus.device),
-      .irq_event (irq_event),
-      .family_ev (family_ev),
-      .cnt_ev    (cnt_ev),
-      .clear_done(clear_done)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .cfg                   (cfg),
+      .time_in               (time_now.sink),
+      .req                   (req.sink),
+      .verdict               (verdict.source),
+      .admit                 (admit.client),
+      .enq                   (enq.source),
+      .tbl                   (tbl.server),
+      .stream_bus            (stream_bus.device),
+      .filter_bus            (filter_bus.device),
+      .meter_bus             (meter_bus.device),
+      .frer_bus              (frer_bus.device),
+      .irq_event             (irq_event),
+      .family_ev             (family_ev),
+      .recovery_individual_ev(individual_ev),
+      .cnt_ev                (cnt_ev),
+      .clear_done            (clear_done)
   );
 
   nt_classify_bind binds ();
@@ -606,6 +608,10 @@ module tb_nt_classify #(
     expect_rsp(TBL_OK, "VLAN read");
     if (last_rsp.data[0] != {7'b0, 9'((1 << NUM_PORTS) - 1), 7'b0, 9'((1 << NUM_PORTS) - 1)})
       fail("VID 1 not all network ports after reset");
+
+    // an operation the MAC table does not take
+    push_cmd(fdb_cmd(TBL_OP_WRITE, pool[0], vid_t'(1)));
+    expect_rsp(TBL_BAD_ARG, "MAC table write");
 
     // one new source on two ports in one cycle makes one entry
     begin

@@ -56,6 +56,7 @@ module tb_nt_remark;
       .frame_elapsed  ('0),
       .frame_edit     (frame_edit),
       .start_ok       (1'b1),
+      .withdraw       (1'b0),
       .word_index     (word_index),
       .word_lo        (word_lo),
       .word_hi        (word_hi),
