@@ -32,8 +32,8 @@ help:
 	@echo "make elab      synthesis lint of the same builds"
 	@echo "make test      every registered test (TESTS=name.. for a subset)"
 	@echo "make test-NAME one test, built in build/NAME/"
-	@echo "make coverage  every test under Verilator with line, branch and cover point coverage (not part of CI)"
-	@echo "make formal    proofs of the buffer, ingress, recovery and meter properties"
+	@echo "make coverage  every test under Verilator with line, branch and cover point coverage"
+	@echo "make formal    proofs of the buffer, ingress, egress queue, read count, recovery and meter properties"
 	@echo "make mutants   mutation runs of the enabled units"
 	@echo "make mutant-proofs  equivalence proofs of surviving mutants (not part of CI)"
 	@echo "make model     Murphi models (not part of CI)"
@@ -43,7 +43,13 @@ help:
 	@echo "make netlist-test    the synthesized transparent clock stage in its unit test"
 	@echo "make netlist-xstart  the synthesized four-port build from unknown values through reset"
 
-lint: $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b))
+# the lint and elaboration jobs run in parallel
+LINT_JOBS = $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b))
+ELAB_JOBS = $(foreach b,$(BUILDS),elab-$(b))
+CHECK_PARALLEL ?= $(shell nproc)
+
+lint:
+	@$(MAKE) --no-print-directory -j$(CHECK_PARALLEL) $(LINT_JOBS)
 
 lint-verilator-%:
 	@$(CHECK) $@ verilator --lint-only -Wall $(LINT_CFG) --top-module $(TOP) \
@@ -53,45 +59,77 @@ lint-slang-%:
 	@$(CHECK) $@ slang -Wextra -Werror $(addprefix --top ,$(TOP) $(BIND_TOPS)) \
 	  $(addprefix -G ,$(PARAMS_$*)) -f $(DESIGN_F) -f $(CHECK_F)
 
-elab: $(foreach b,$(BUILDS),elab-$(b))
+elab:
+	@$(MAKE) --no-print-directory -j$(CHECK_PARALLEL) $(ELAB_JOBS)
 
 elab-%:
 	@$(CHECK) $@ $(call synth_lint,$(TOP),$(PARAMS_$*),$(DESIGN_F))
 
-# the longest tests start first, so the run does not end waiting on one of them
-SLOW_TESTS = top_meter_rate stats_family top_stream_table egress top_line_rate top_random_init regs
-TEST_ORDER = $(filter $(SLOW_TESTS),$(TESTS)) $(filter-out $(SLOW_TESTS),$(TESTS))
-
-test:
-	@TEST_LOG_DIR=$(TEST_BUILD)/test dv/scripts/run_tests $(if $(filter file,$(origin TESTS)),--all) \
-	  $(foreach t,$(TEST_ORDER),$(t):$(or $($(t)_TIMEOUT),$(TEST_TIMEOUT)))
+# The longest tests start first, so the run does not end waiting on one of them. Under Verilator the
+# default build's first test and the slowest unit tests start early, the first tests of the other two
+# top-level builds start after the unit tests, since the builds compile one at a time, and the other
+# top-level tests start last, so that none of them holds a job while it waits for its build.
+SLOW_TESTS = top_meter_rate egress egress_seed21 top_stream_table top_min_stream_stash \
+  top_stream_command_bounds top_bank_admission top_stream_gate_time_change top_random_init top_line_rate \
+  top_no_buffer buffer sched egress_4p buffer4 top_stream_gate_all top_express_busy_banks top_sched_gates
+COVERAGE_SLOW_TESTS = top_meter_rate buffer buffer4 egress egress_seed21
+COVERAGE_BUILDERS = top_min_regression top_max_regression
+TEST_ORDER = $(filter $(TESTS),$(SLOW_TESTS)) $(filter-out $(SLOW_TESTS),$(TESTS))
+COVERAGE_FIRST = $(filter $(TESTS),$(COVERAGE_SLOW_TESTS))
+COVERAGE_ORDER = $(COVERAGE_FIRST) $(filter-out $(COVERAGE_SLOW_TESTS) top_%,$(TESTS)) \
+  $(filter $(TESTS),$(COVERAGE_BUILDERS)) $(filter-out $(COVERAGE_SLOW_TESTS) $(COVERAGE_BUILDERS),$(filter top_%,$(TESTS)))
+test_spec = $(1):$(or $($(1)_TIMEOUT),$(TEST_TIMEOUT))
 
 # every registered test under Verilator with coverage, which runs slower, then the merged
 # figures of the design and the count of every cover point
 COVERAGE_BUILD = $(TEST_BUILD)/coverage
 COVERAGE_TARGET = 90
 COVERAGE_EXCLUSIONS = dv/coverage_exclusions.txt
+COVERAGE_ENV = COVERAGE_ARGS="SIM=verilator COVERAGE=1 TEST_BUILD=$(COVERAGE_BUILD)" \
+  COVERAGE_LOG_DIR=$(COVERAGE_BUILD)/test COVERAGE_TIMEOUT_SCALE=3
+COVERAGE_SPECS = $(foreach t,$(filter-out $(if $(SHARED_POOL),$(TOP_CHECK_TESTS)),$(COVERAGE_ORDER)),\
+  coverage/$(call test_spec,$(t)))
+
+# With test and coverage in one call, the coverage runs join the test step's pool, after its longest
+# test and before the rest, so that the long runs of both steps overlap. The tests of the check build
+# then run on the coverage step's build, after it is compiled, and stand for their coverage runs.
+SHARED_POOL = $(and $(filter test,$(MAKECMDGOALS)),$(filter coverage,$(MAKECMDGOALS)))
+TEST_SPECS = $(foreach t,$(if $(SHARED_POOL),$(filter-out $(TOP_CHECK_TESTS),$(TEST_ORDER)) \
+  $(filter $(TOP_CHECK_TESTS),$(TEST_ORDER)),$(TEST_ORDER)),$(call test_spec,$(t)))
+POOL_SPECS = $(firstword $(TEST_SPECS)) $(if $(SHARED_POOL),$(wordlist 1,$(words $(COVERAGE_FIRST)),\
+  $(COVERAGE_SPECS))) $(if $(FORMAL_POOLED),$(FORMAL_SPECS)) $(wordlist 2,$(words $(TEST_SPECS)),$(TEST_SPECS)) \
+  $(if $(SHARED_POOL),$(wordlist $(words x $(COVERAGE_FIRST)),$(words $(COVERAGE_SPECS)),$(COVERAGE_SPECS)))
+
+test:
+	@TEST_SIM=$(SIM) TEST_LOG_DIR=$(TEST_BUILD)/test $(if $(SHARED_POOL),$(COVERAGE_ENV) TOP_CHECK_SHARED=1) dv/scripts/run_tests \
+	  $(if $(filter file,$(origin TESTS)),--all) $(POOL_SPECS)
 
 coverage:
-	@TEST_TIMEOUT_SCALE=3 $(MAKE) --no-print-directory test SIM=verilator COVERAGE=1 TEST_BUILD=$(COVERAGE_BUILD) \
-	  $(if $(filter file,$(origin TESTS)),TESTS="$(TESTS)"); tests=$$?; \
+	@$(if $(SHARED_POOL),tests=0,$(COVERAGE_ENV) TEST_LOG_DIR=$(COVERAGE_BUILD)/test dv/scripts/run_tests \
+	  $(COVERAGE_SPECS); tests=$$?); \
 	  $(CHECK) coverage dv/scripts/coverage_report $(COVERAGE_BUILD) $(COVERAGE_TARGET) $(COVERAGE_EXCLUSIONS); report=$$?; \
 	  cat build/check/coverage.log; \
 	  $(CHECK) cover-points dv/scripts/cover_points $(COVERAGE_BUILD) $(RTL_DIR)/check; points=$$?; \
 	  cat build/check/cover-points.log; [ $$tests -eq 0 ] && [ $$report -eq 0 ] && [ $$points -eq 0 ]
 
+# With test and formal in one call, the proof jobs join the test step's pool after its longest tests,
+# so that the longest proofs do not run alone at the end. Each has a minute beyond its own limit.
+FORMAL_POOLED = $(and $(filter test,$(MAKECMDGOALS)),$(filter formal,$(MAKECMDGOALS)))
+FORMAL_SPECS = $(foreach j,$(FORMAL_JOBS),make/formal-$(j):$(shell expr $(FORMAL_TIME_LIMIT) + 60))
+
 # one proof job a property group, named SBYFILE-TASK
 FORMAL_DIR = dv/formal
 # the longest jobs first, so the run does not end waiting on one of them
-FORMAL_JOBS = ingress_arb-ports8 buf_free-cells4 frer_recovery-hist4 ingress_arb-ports4 buf_line-ports8 \
-  buf_line-ports4 meter_update-medium ingress_depth-ports8 frer_recovery-hist2 buf_arb-ports8 buf_arb-ports4 \
-  buf_line-host8 buf_line-host4 ingress_depth-ports4 meter_update-narrow
+FORMAL_JOBS = ingress_arb-ports8 egress_queue-desc8 buf_free-cells4 egress_read_count-cells4 ingress_arb-ports4 \
+  meter_update-forward buf_line-ports8 egress_queue-desc4 egress_desc_free-desc8 buf_line-ports4 \
+  meter_update-medium ingress_depth-ports8 frer_recovery-hist4 frer_recovery-hist2 buf_arb-ports8 \
+  buf_arb-ports4 buf_line-host8 buf_line-host4 ingress_depth-ports4 egress_desc_free-desc4 meter_update-narrow
 FORMAL_TIME_LIMIT ?= 900
 FORMAL_PARALLEL ?= $(shell nproc)
 
 .PHONY: formal
 formal:
-	@$(MAKE) --no-print-directory -j$(FORMAL_PARALLEL) $(addprefix formal-,$(FORMAL_JOBS))
+	@$(if $(FORMAL_POOLED),true,$(MAKE) --no-print-directory -j$(FORMAL_PARALLEL) $(addprefix formal-,$(FORMAL_JOBS)))
 
 formal-%:
 	@$(CHECK) formal-$* $(FORMAL_DIR)/run $(FORMAL_DIR)/$(word 1,$(subst -, ,$*)).sby \
@@ -108,7 +146,7 @@ CLOCK_PERIOD_PS = 2560
 
 synth:
 	@mkdir -p $(SYNTH_DIR)
-	@$(CHECK) synth sh -c '$(call synth_run,$(SYNTH_DIR),syn/nt_bridge_synth.sdc,$(TOP),$(PARAMS_default))'
+	@$(CHECK) synth sh -c '$(call synth_run_margin,$(SYNTH_DIR),syn/nt_bridge_synth.sdc,$(TOP),$(PARAMS_default))'
 	@$(CHECK) synth-timing $(call synth_summary,$(SYNTH_DIR),$(CLOCK_PERIOD_PS)) && \
 	  cat build/check/synth-timing.log
 

@@ -21,7 +21,8 @@ unit_run_args = +verilator+seed+$(or $($(1)_SEED),$(TEST_SEED)) +verilator+rand+
 # line, branch and cover point coverage under Verilator, one data file a test; the counters on the
 # egress arbiter tree's node arrays make Verilator report a loop that the design does not have
 COVERAGE ?= 0
-COVERAGE_FLAGS = $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user -Wno-UNOPTFLAT)
+COVERAGE_FLAGS_ON = --coverage-line --coverage-user -Wno-UNOPTFLAT
+COVERAGE_FLAGS = $(if $(filter 1,$(COVERAGE)),$(COVERAGE_FLAGS_ON))
 unit_coverage_args = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(1)/coverage.dat)
 
 define unit_test

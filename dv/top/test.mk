@@ -7,11 +7,12 @@ TOP_DEPENDS = $(TOP_SOURCES) $(wildcard dv/harness/*.h dv/harness/*.sv dv/model/
   $(wildcard $(RTL_DIR)/*/*.sv $(RTL_DIR)/*/*.f $(RTL_DIR)/*.f) dv/top/test.mk
 
 # -O1 on the evaluation code and -O0 on the rest cut the compile to a quarter of -Os for 20% more run time;
-# the builds that run one short test are compiled at -O0, which runs five times slower but compiles faster
+# the builds that run few short tests are compiled at -O0, which runs five times slower but compiles faster.
+# Under coverage the minimum build runs seven tests of over 500,000 cycles, so it is compiled as the default.
+TOP_OPT_O0 = OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 TOP_OPT_default ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
-TOP_OPT_min ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
-TOP_OPT_max ?= $(TOP_OPT_min)
-TOP_OPT_check ?= $(TOP_OPT_min)
+TOP_OPT_min ?= $(if $(filter 1,$(COVERAGE)),$(TOP_OPT_default),$(TOP_OPT_O0))
+TOP_OPT_max ?= $(TOP_OPT_O0)
 TOP_CFLAGS = -std=c++17 $(addprefix -I,$(abspath dv/harness dv/model dv/top dv/tests/cases/top))
 TOP_FLAGS = --cc --exe --build --assert $(COVERAGE_FLAGS) -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique --top-module tb_nt_bridge -o Vtb_nt_bridge \
@@ -22,39 +23,67 @@ top_param = $(patsubst $(2)=%,%,$(filter $(2)=%,$(PARAMS_$(1))))
 top_defines = -DNT_NUM_PORTS=$(call top_ports,$(1)) $(foreach p,STREAM_TABLE_SIZE METER_COUNT FRER_HISTORY GCL_DEPTH,\
   -DNT_$(p)=$(call top_param,$(1),$(p)))
 
-# $(call top_build_rule,DIR,BUILD,COMPILER)
+# $(call top_build_rule,NAME,BUILD,COMPILER,FLAGS)
 define top_build_rule
-$$(TOP_BUILD)/$(1)/Vtb_nt_bridge: $$(TOP_DEPENDS)
-	@mkdir -p $$(TOP_BUILD)/$(1)
-	@printf '%s\n' $$(foreach m,$$(BIND_TOPS),'$$(m) $$(m)_inst ();') >$$(TOP_BUILD)/$(1)/bind_instances.svh
-	$(3) $$(TOP_FLAGS) -MAKEFLAGS "$$(TOP_OPT_$(1))" -Mdir $$(TOP_BUILD)/$(1) -j $$(TOP_JOBS) $$(LINT_CFG) \
-	  $$(addprefix -G,$$(PARAMS_$(2))) -I$$(TOP_BUILD)/$(1) \
+$$(call top_dir,$(1))/Vtb_nt_bridge: $$(TOP_DEPENDS)
+	@mkdir -p $$(call top_dir,$(1))
+	@printf '%s\n' $$(foreach m,$$(BIND_TOPS),'$$(m) $$(m)_inst ();') >$$(call top_dir,$(1))/bind_instances.svh
+	$(3) $$(TOP_FLAGS) $(4) -MAKEFLAGS "$$(TOP_OPT_$(1))" -Mdir $$(call top_dir,$(1)) -j $$(TOP_JOBS) $$(LINT_CFG) \
+	  $$(addprefix -G,$$(PARAMS_$(2))) -I$$(call top_dir,$(1)) \
 	  -CFLAGS "$$(TOP_CFLAGS) $$(call top_defines,$(2))" \
 	  -f $$(DESIGN_F) -f $$(CHECK_F) dv/harness/tb_nt_bridge.sv $$(TOP_SOURCES)
 
 .PHONY: top-build-$(1)
-top-build-$(1): $$(TOP_BUILD)/$(1)/Vtb_nt_bridge
+top-build-$(1): $$(call top_dir,$(1))/Vtb_nt_bridge
 endef
+
+top_dir = $(or $(TOP_DIR_$(1)),$(TOP_BUILD)/$(1))
 
 $(foreach c,$(TOP_CONFIGS),$(eval $(call top_build_rule,$(c),$(c),$(sim_compiler_$(SIM)))))
 
-# the default build under Verilator as well, which the coverage step needs
+# The check build is the default build under Verilator. When the test and coverage steps run in one
+# call (TOP_CHECK_SHARED=1), the check build of the default simulator's tests is the coverage step's
+# default build, with its flags and folder, so that the design is compiled once under Verilator; those
+# tests then also write coverage data into their own folders.
+ifeq ($(SIM),verilator)
+top_name = $(patsubst check,default,$(1))
+else
+top_name = $(1)
+ifeq ($(TOP_CHECK_SHARED),1)
+TOP_DIR_check = $(TEST_BUILD)/coverage/top/verilator/default
+TOP_OPT_check = $(TOP_OPT_default)
+$(eval $(call top_build_rule,check,default,verilator,$(COVERAGE_FLAGS_ON)))
+else
+TOP_OPT_check ?= $(TOP_OPT_O0)
 $(eval $(call top_build_rule,check,default,verilator))
+endif
+endif
 
-# builds are shared by the tests of one build, so a lock keeps parallel tests from compiling twice
-top_lock = mkdir -p $(TOP_BUILD) && flock $(TOP_BUILD)/$(1).lock $(MAKE) --no-print-directory top-build-$(1)
+# Builds are shared by the tests of one build, so a lock keeps parallel tests from compiling twice. A
+# Verilator build of the whole design takes about a gigabyte for each compile job, so a second lock lets
+# one Verilator build compile at a time; a build that is up to date does not wait for it.
+TOP_COMPILE_LOCK = build/top-compile.lock
+top_verilator = $(or $(filter verilator,$(SIM)),$(filter check,$(1)))
+top_lock = mkdir -p $(call top_dir,$(1)) && flock $(call top_dir,$(1)).lock \
+  $(if $(call top_verilator,$(1)),sh -c '$(MAKE) --no-print-directory -q top-build-$(1) || \
+  flock $(TOP_COMPILE_LOCK) $(MAKE) --no-print-directory top-build-$(1)',$(MAKE) --no-print-directory top-build-$(1))
 
 # $(call top_test,NAME,BUILD DIR,TEST,SEED,TIMEOUT)
 define top_test
 TESTS += top_$(1)
+$(if $(filter check,$(2)),TOP_CHECK_TESTS += top_$(1))
 top_$(1)_TIMEOUT = $(5)
 .PHONY: test-top_$(1)
 test-top_$(1):
-	@$$(call top_lock,$(2))
-	@mkdir -p $$(TEST_BUILD)/top_$(1)
-	$$(TOP_BUILD)/$(2)/Vtb_nt_bridge +test=$(3) +seed=$(4) +out=$$(TEST_BUILD)/top_$(1) \
+	@$$(call top_lock,$$(call top_name,$(2)))
+	@mkdir -p $$(call top_out,$(1),$(2))
+	$$(call top_dir,$$(call top_name,$(2)))/Vtb_nt_bridge +test=$(3) +seed=$(4) +out=$$(call top_out,$(1),$(2)) \
 	  +verilator+seed+$(4) +verilator+rand+reset+2
 endef
+
+# A test of the shared check build writes its output where the coverage step reads it, since its run
+# under the coverage step would be the same binary with the same arguments, and that step leaves it out.
+top_out = $(if $(and $(filter check,$(2)),$(filter 1,$(TOP_CHECK_SHARED))),$(TEST_BUILD)/coverage,$(TEST_BUILD))/top_$(1)
 
 $(eval $(call top_test,line_rate,default,line_rate,11,2400))
 $(eval $(call top_test,latency,default,latency,12,2400))
@@ -139,6 +168,13 @@ $(eval $(call top_test,frer_individual_counters,default,frer_individual_counters
 $(eval $(call top_test,stream_command_bounds,default,stream_command_bounds,93,900))
 $(eval $(call top_test,min_stream_stash,min,stream_stash_drain,94,900))
 $(eval $(call top_test,stream_gate_time_change,default,stream_gate_time_change,95,900))
+
+# corner cases: an S-tag alone, a gate change at a frame's last beat, recovery across the sequence number wrap,
+# and a reset under multicast followed by traffic through every cell
+$(eval $(call top_test,vlan_stag,default,vlan_stag,101,900))
+$(eval $(call top_test,sched_gate_frame_end,default,sched_gate_frame_end,102,900))
+$(eval $(call top_test,frer_wrap,default,frer_wrap,103,900))
+$(eval $(call top_test,reset_multicast,default,reset_multicast,104,2400))
 
 # rewrite the scapy frame sets under dv/tests/cases/top
 TOP_VENV = $(TOP_BUILD)/venv
