@@ -2,7 +2,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the requirements and the plan. Each row gives a case that broke the plan, its severity, the fix now in the specification, and the test or run that covers it. "Not yet covered" means that the unit concerned is not built, and the case stands in the test plan.
+The plan was reviewed before design work by reviewers who had only the requirements and the plan. Each row gives a case that broke the plan, its severity, the fix now in the specification, and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -27,7 +27,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - With one key a slot, inserting 2,200 IP streams into the 4,096-entry table fails near 2,060 and fills the stash.
      - high
      - Buckets of four entries in each way, read in one access.
-     - ``stream_id_min``, ``stream_id`` and ``stream_id_max`` (random keys until the first full answer must reach 90% of 1,024, 4,096 and 8,192 entries, the figures in the stream identification unit document, section Verification; churn of deletes and adds at 85% of the entries for four times the table size, with no add refused up to 90% and the stash drained); ``top_stream_table`` and ``top_min_stream_table`` (random keys to the first refused add); ``top_min_stream_stash`` (a fill until the stash holds eight entries, then deletes and adds at 85% fill for three times the table size, no add refused below 90%, stash entries moved back to their buckets, frames of held keys identified meanwhile); the maximum build is not filled
+     - ``stream_id_min``, ``stream_id`` and ``stream_id_max`` (random keys until the first full answer must reach 90% of 1,024, 4,096 and 8,192 entries, the figures in the stream identification unit document, section Verification; churn of deletes and adds at 85% of the entries for four times the table size, with no add refused up to 90% and the stash drained); ``top_stream_table`` and ``top_min_stream_table`` (random keys to the first refused add); ``top_min_stream_stash`` (a fill until the stash holds eight entries, then deletes and adds at 85% fill for three times the table size, no add refused below 90%, stash entries moved back to their buckets, frames of held keys identified meanwhile); the maximum build is filled by ``stream_id_max`` at the unit level only (96.5% of 8,192 entries at the first full answer)
    * - R4
      - The stream gate state is taken at the frame's last-byte time but read 14 or more cycles later, and some requests could wait without bound, so entries of 25 ns cannot be answered from a three-state record.
      - high
@@ -37,7 +37,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - In the four-port build a clear of 16,384 cycles leaves half of the 32,768 read counts of a bank stale, and a stale count later frees a multicast cell early and again.
      - high
      - Initialization lasts as long as the deepest cleared RAM, stated for each build.
-     - ``egress_4p`` (count clear of 32,768 entries, reset under traffic) and ``buffer4`` (reset in mid-traffic with multicast); a reset under multicast followed by traffic to every cell is not yet run
+     - ``egress_4p`` (count clear of 32,768 entries, reset under traffic) and ``buffer4`` (reset in mid-traffic with multicast); ``top_reset_multicast`` (reset while multicast copies wait on held ports with one or no copy read, then 1,161 frames of 60 cells to two ports each, from every express and preemptable channel and the host, which take 17,415 cells of every bank of 16,384, so every cell is written and read again by a multicast frame)
    * - R6
      - Two-cell frames alternating between a congested port and another port, with fixed bank rotation, put every frame of the congested port in two banks, which run out while the pool has room, and an unrelated stream loses frames.
      - high
@@ -67,7 +67,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - An incremental update of a zero IPv4 UDP checksum gives a wrong non-zero value, and the IPv6 checksum field passes before the correction field.
      - high
      - The checksum is left alone and the two octets after the PTP message compensate; a zero IPv4 checksum stays zero; without the octets IPv4 gets a zero checksum and IPv6 is forwarded without correction and counted.
-     - ``tc_patch`` (every case with each event message type, 0 to 2 tags, even and odd message lengths, through a transmit MAC, with the UDP sum of every datagram sent recomputed); ``parser`` covers the trailing-octet detection; ``top_tc_udp`` (each case with Sync, Delay_Req, Pdelay_Req and Pdelay_Resp, checked by ``tshark`` with UDP checksum validation and by a ones' complement sum over every datagram, corrections read back by ``tshark``); ``top_tc_preempt`` (IPv6 with the trailing octets, cut by express frames); ``parser`` covers the trailing-octet detection
+     - ``tc_patch`` (every case with each event message type, 0 to 2 tags, even and odd message lengths, through a transmit MAC, with the UDP sum of every datagram sent recomputed); ``parser`` covers the trailing-octet detection; ``top_tc_udp`` (each case with Sync, Delay_Req, Pdelay_Req and Pdelay_Resp, checked by ``tshark`` with UDP checksum validation and by a ones' complement sum over every datagram, corrections read back by ``tshark``); ``top_tc_preempt`` (IPv6 with the trailing octets, cut by express frames)
    * - R12
      - Learning in maintenance slots let two frames from one new source insert it twice; frames toward a briefly unready host were dropped; a software delete during an insert could be undone.
      - medium
@@ -86,8 +86,8 @@ The plan was reviewed before design work by reviewers who had only the requireme
    * - S3
      - A frame judged eligible at selection is sent after its gate closes, because express traffic delays its start.
      - high
-     - The gate and completion test is repeated when the MAC starts the frame, and a frame that no longer fits is held back until its class opens again with room for it.
-     - ``top_sched_s3`` (a class 2 frame selected while open, waiting behind a 2,000-byte express frame that runs past the class 2 close); ``top_sched_permit`` (the same with class 1 frames queued behind it on its MAC, which must start right after the express frame, and with every class express behind a class 0 frame)
+     - The gate and completion test is repeated when the MAC starts the frame. A frame that no longer fits goes back to the head of its class queue, and it leaves first of its class in the next window with room for it.
+     - ``top_sched_s3`` (a class 2 frame selected while open, waiting behind a 2,000-byte express frame that runs past the class 2 close); ``top_sched_permit`` (the same with class 1 frames queued behind it on its MAC, which must start right after the express frame, and with every class express behind a class 0 frame); ``sched`` (review case S3 on the preemptable MAC behind express frames, the frame starting 8,018 ns after its close, in the next window); ``sched_return`` (the same with frames of an open class and a later frame of its own class behind it)
    * - S5
      - A list swap can create a stream-gate state shorter than the record's look-back: every gate runs 32-cycle entries Z, A, B, B (closed) starts at T and a swap at T+5 starts C (open), and a frame ending at T+6 must see C although some gate records are refreshed only at T+31.
      - high
@@ -141,15 +141,15 @@ These cases were found in the built design by reading it against the interface r
    * - D4
      - A class closes while its selected frame waits behind an express frame, and frames of an open class are queued behind it on the same MAC. The frame without its start permit keeps its first word, and the open-class frames wait for its next window.
      - high
-     - The interface reference states the fix (the frame goes back to the head of its class queue and the MAC goes on with the next pick within 24 cycles), and it is not built. The known issues list it.
-     - ``sched_return`` and ``top_sched_permit``, both listed as known failures until the fix is built
+     - The sop beat offered without its permit is withdrawn in the next cycle, and the frame, with the frame picked behind it, goes back to the head of its class queue. Nothing of it is counted, freed or credited before its start, so its cells and multicast counts are unchanged, and its MAC picks again 3 cycles after the failure. The bound checkers follow the returned head's order and that no read of a frame counts before its start.
+     - ``sched_return`` (the S3 case with three class 1 frames and a later class 0 frame behind it, with and without preemption, the first class 1 frame 4 cycles after the later of the permit's fall and the line's last frame against 20, the class 0 frame first of its class in the next window); ``top_sched_permit`` (behind a 2,000-byte express frame and, with every class express, behind a class 0 frame on one MAC: the first class 1 frame at most 9 cycles after the later of the failed permit and the line frame's terminate against 24, the class 2 frame 11 cycles after its class reopens)
    * - D5
      - Every frame of a line-rate stream has its R-TAG stripped on its egress port. The R-TAG stage offers a stripped frame a cycle after the editor, so a frame offered at the reader's bound of 2 cycles after the MAC's last slot starts a cycle late.
      - medium
-     - A frame marked for strip counts as started for the next pick when the R-TAG stage takes its sop beat. The remaining late start needs the sop a cycle earlier from the reader or the strip in the editor, and the known issues list it.
-     - ``egress_strip`` and ``egress_strip_4p`` (every frame stripped at 64, 65, 127 and 1,500 bytes and a random mix, none late); ``top_line_rate_rtag`` and ``top_min_line_rate_rtag`` (every frame stripped at full rate on every port, 3,640 gaps averaging 11.97 bytes, none outside 9 to 15); the unit testbench under Verilator still meets a late stripped frame and keeps its allowance
+     - The reader asks for its next frame in the cycle after its frame's last read is granted, and the next frame's first read of a bank follows the last read there in the cycle it returns, so the next frame's first cell is in the ring a cycle sooner. A last cell granted within its rank bound now leaves a stripped frame one cycle to spare, and the reader checker asserts that lead. The four-port three-cell frame keeps a shorter lead, listed in the known issues.
+     - ``egress`` and ``egress_4p`` under both simulators, with one cycle allowed only for a stripped frame behind a frame of up to four cells, ``egress_strip_4p`` under both and ``egress_strip`` under the default simulator (every frame stripped, no allowance, none late); ``top_line_rate_rtag`` (3,640 gaps averaging 11.97 bytes, none outside 9 to 15) and ``top_min_line_rate_rtag``; ``egress_strip`` under Verilator and the third-cell tests ``egress_third_4p`` and ``egress_third`` still meet a late sop, listed in the known issues
    * - D6
      - The editor of a frame whose C-tag is popped needs every cell one beat before the words counted by the reader's rank, so in the four-port build an urgent read granted with exactly four words ahead lands a cycle late.
      - high
-     - The reader's ranks count the words from the word the editor needs, and the bound checker's ``urgent_read_in_time`` checks that count. A popped frame's third cell in the four-port build keeps 3 words of slack, listed in the known issues.
-     - ``egress`` and ``egress_4p`` (scenario ``pop``: the worst and aligned cases with every tag popped, no underrun, ``urgent_read_in_time`` and ``demand_ranked`` on)
+     - A popped frame's own cells count the editor's need from its sop load, and a cell whose link comes with a response is asked for, and for a frame starting from idle is urgent, in the cycle that response arrives, one cycle before the sop. ``urgent_read_in_time`` checks every urgent grant of the head frame from that cycle. A popped frame's third cell in the four-port build is then served within its slack with no margin, listed in the known issues.
+     - ``egress`` and ``egress_4p`` (scenario ``pop``: the worst and aligned cases with every tag popped, 416 urgent grants of popped third cells in the four-port build, the fewest with 7 words ahead of the editor's need, no underrun, ``urgent_read_in_time`` and ``demand_ranked`` on from the cycle before the sop); no test has driven that grant to exactly 4 words ahead

@@ -22,7 +22,7 @@ Builds
      - network ports; the buffer has ``NUM_PORTS / 2`` banks
    * - ``STREAM_TABLE_SIZE``
      - 4,096
-     - 1,024 to 8,192
+     - 1,024, 2,048, 4,096 or 8,192
      - stream identification entries
    * - ``METER_COUNT``
      - 1,024
@@ -342,7 +342,7 @@ A frame that finds no free cell while it is received, or whose channel cannot ho
 Egress scheduling
 =================
 
-Each port has eight class queues. Frames are picked for each MAC of the port on its own: for the express and the preemptable MAC of a network port (see MAC merge sublayer), or for the one MAC of the host. A MAC picks its next frame from the highest eligible class with a frame waiting (see Egress scheduler) once the frame ahead of it on that MAC has started and has been read whole from the buffer, and, when that frame is longer than four 32-byte cells as stored, once at most four of its cells are left to send, the one being sent included. A frame has started in the cycle in which the MAC takes its ``sop`` beat, which is exactly 4 cycles before its start character on ``gmii_txd``, so the pick can be made in that cycle. A frame enqueued in cycle t takes part in the picks from cycle t + 1.
+Each port has eight class queues. Frames are picked for each MAC of the port on its own: for the express and the preemptable MAC of a network port (see MAC merge sublayer), or for the one MAC of the host. A MAC picks its next frame from the highest eligible class with a frame waiting (see Egress scheduler) once the frame ahead of it on that MAC has started and the buffer has granted its last read, and, when that frame is longer than four 32-byte cells as stored, once at most four of its cells are left to send, the one being sent included. A frame has started in the cycle in which the MAC takes its ``sop`` beat, which is exactly 4 cycles before its start character on ``gmii_txd``, so the pick can be made in that cycle. A frame enqueued in cycle t takes part in the picks from cycle t + 1.
 
 The order of the frames of one MAC of a network port follows from this rule. Let a frame H be enqueued in cycle t, with its class eligible from then on. A frame L of a lower class of the same MAC starts ahead of H only when the frame before L on that MAC had its start character on ``gmii_txd`` no later than cycle t + 4. At most two frames of lower classes that start after cycle t therefore pass H, and the second of them only when the first started by cycle t + 4. One exception applies: a frame of at most 128 bytes as stored on a port whose R-TAG strip applies to it (see Frame replication and elimination) counts as started when it is offered to its MAC, which can be earlier than its start, so the frame behind it can be picked before it starts.
 
@@ -590,12 +590,14 @@ Tables are read and written through a command register. Software writes the data
      - ``TBL_DATA0``
      - 8:0 member mask, 24:16 untagged mask
 
+Table numbers 9 to 15, operations that the tables above do not list, a MAC table read index of 8,192 or more and a VLAN table index of 4,096 or more answer status 3 and change nothing.
+
 A frame and a command that meet on one MAC table entry are ordered by their pipeline slot: a frame picked before the command's slot sees the old entry, and one picked after sees the new one. A learn that meets a software add or delete of the same set in flight is skipped. Aging never removes an entry that software added as static.
 
 Port registers
 --------------
 
-Port p (0 to 7, and 8 for the host) has its registers at ``0x1000 + 0x100 * p``.
+Port p (0 to 7, and 8 for the host) has its registers at ``0x1000 + 0x100 * p``. In the four-port build the registers of ports 4 to 7 read as zero and ignore writes.
 
 .. list-table::
    :header-rows: 1
@@ -664,7 +666,7 @@ Port p (0 to 7, and 8 for the host) has its registers at ``0x1000 + 0x100 * p``.
 Port counters
 -------------
 
-Port p's counters sit at ``0x2000 + 0x100 * p + 8 * n``, 32 counters a port. Each is 64 bits and can count one frame every cycle. Reading the low word (offset 0) returns bits 31:0 and latches bits 63:32 of the same value in one latch shared by all counters, which a read of any high word (offset 4) returns until the next low-word read. Counters wrap at 2^64 and are cleared only by reset. The 64 bits are taken at one point in the counter's sequence of updates, so a frame that updates the counter in the cycle of the read is in both words or in neither, and a carry out of bit 31 is never split between them.
+Port p's counters sit at ``0x2000 + 0x100 * p + 8 * n``, 32 counters a port. Each is 64 bits and can count one frame every cycle. Reading the low word (offset 0) returns bits 31:0 and latches bits 63:32 of the same value in one latch shared by all counters, which a read of any high word (offset 4) returns until the next low-word read. Counters wrap at 2^64 and are cleared only by reset. The counters of ports 4 to 7 read as zero in the four-port build. The 64 bits are taken at one point in the counter's sequence of updates, so a frame that updates the counter in the cycle of the read is in both words or in neither, and a carry out of bit 31 is never split between them.
 
 .. list-table::
    :header-rows: 1

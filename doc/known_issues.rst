@@ -2,18 +2,7 @@
 Known issues
 ============
 
-Each entry is a feature not yet built, a target not yet met, a failing test, or a weakness found by a test, a protocol model or by reasoning, with its reason. A failing test is also listed in ``dv/known_failures.txt``.
-
-Features not built
-==================
-
-.. list-table::
-   :header-rows: 1
-
-   * - Feature
-     - State
-   * - ``make pnr``
-     - Built for single units at reduced sizes, and met by the units listed as met in the README's layout table. The stream filters and gates (294 macros) and the statistics (147 macros) have not been laid out. Nor have the buffer and the egress block, which hold 3,072 and 1,072 register file macros in the four-port build and have no parameter that reduces them (README, section Layout). No layout figure of the whole bridge is claimed; ``make synth`` gives the synthesis figure of the default build. ``make formal`` proves the properties listed in the test plan, not the whole design.
+Each entry is a target not yet met, a failing test, or a weakness found by a test, a protocol model or by reasoning, with its reason. A failing test is also listed in ``dv/known_failures.txt``.
 
 Targets not met
 ===============
@@ -23,14 +12,10 @@ Targets not met
 
    * - Target
      - State
-   * - Line and branch coverage
-     - The one full run of ``make coverage``, made on the design before this version's buffer, ingress, egress reader, receive MAC and management port changes, reached 99.0% of lines and 88.1% of branches against 90% of each (test plan, section Coverage). That run counted every copy of a point in each build and instance apart, which understates the branches, and the report now counts a point once for its place in the source. No run of the whole suite has been made since, on the current design or with the present report, and the run is not part of CI, so the total against the target is not known. Runs of the unit tests alone on this version give ``rtl/mac`` 100.0% of branches, ``rtl/filter`` 98.8% and ``rtl/streamid`` 99.5% (test plan, section Coverage). Not yet taken there: the wait of the stream table engine for a free read port after a hash, which a command started in a maintenance slot never meets and which is counted as missed, not excluded; the swap time search of the stream gates when its result crosses a second after a negative or a carried nanosecond sum (three branches of ``nt_gate_search``), and the default lines of three state machines; and nine branches of the transparent clock patch stage that the MAC tests leave to its own unit test. Two elaboration-time functions are excluded (``build_matrix`` of the CRC and ``crc_columns`` of the stream table hash). The stream gate test does not follow a list placed again after a time change for gates other than the eight it reads back, so its one-entry list case judges frames after the swap only.
-   * - Cover points
-     - The cover points of the test plan (section Coverage) were counted on a subset of the top-level tests under ``make coverage TESTS=...``, not on a run of the whole target. No registered test hits five of the 60: ``cover_tags_s`` and ``cover_tags_s_rtag`` (a request with an S-tag alone, without and with an R-TAG), ``cover_gate_change_at_frame_end`` (an egress gate change in the cycle a MAC takes a frame's last beat, which none of the scheduler tests made), and ``cover_frer_wrap`` and ``cover_frer_wrap_lost_reset`` (the corner case of a sequence number wrapping at 65,535 with a lost frame and a reset timeout, which no test sends). ``top_vlan`` sends an S-tagged frame, but no pick with an S-tag alone was counted, and the cause has not been looked into. ``make coverage`` fails on these points until tests are written for them.
+   * - Layout of every unit (``make pnr``)
+     - ``make pnr`` lays out each unit alone at reduced sizes, and eleven units, listed as met in the README's layout table, meet every target. The stream filters and gates (214,379 cells and 302 macros before layout at the least sizes the bridge accepts) have not been laid out. The buffer at its reduced pool of 4,096 cells (192 macros, 128,945 cells) routes clean and meets setup but misses hold in its first run, by 529.6 ps at WC and 244.5 ps at BC, on inputs whose minimum delay of 200 ps the unit's clock tree latency of up to 855 ps far exceeds, and the hold repair stopped at the flow's buffer limit (README, section Layout). A minimum input delay that follows the unit's own tree latency, and a second run, remain. The egress block holds 1,072 register file macros in the four-port build and has no parameter that reduces them, because its read counts follow ``TOTAL_CELLS`` and its queues ``DESC_PER_PORT``. Those two as parameters of ``nt_egress``, with the descriptor index width in the queues and the readers, remain to be made and tested in both simulators, and a trial with them still gave about 496,000 cells before layout (README, section Layout). No layout figure of the whole bridge is claimed; ``make synth`` gives the synthesis figure of the default build. ``make formal`` proves the properties listed in the test plan, not the whole design.
    * - CI time on a two-core machine
-     - One clean-clone run of ``.ci/run`` (``make lint test elab formal mutants``) took 60 minutes of wall time on an eight-core machine that was running other work, and 13,719 s of processor time (user and system). Spread perfectly over two cores that is 114 minutes, against the limit of 120 minutes that a two-core machine must also meet, so a two-core run is expected to reach or pass the limit. The largest parts are the top-level tests under the default simulator and the mutant rows, each of which builds its test again. Coverage, which would add every test again under Verilator, is kept out of CI for this reason and because its targets are not met.
-   * - Clock at the slow corner
-     - ``make synth`` on this version estimates the layout of the default build at 2,603 ps against 2,560 ps (2,151,990 cells, 441,101 registers), a miss of 43 ps. The latest path is new in this version: a gate list's install pass runs from the read data of the admin list's own RAM through the run computation into the write data of a run RAM (-42.6 ps). It runs once for each entry of a list being installed, so a register after the admin RAM's read would cost a cycle an entry of the install and no throughput; it has not been made. The paths after it keep 0.9 to 9 ps: the express transmit MAC's slot register from the egress stream (0.9 ps), the cell writer's spares (3.1 ps), the shaper credit (3.7 ps), the transparent clock stage's count difference (4.6 ps), a gate list's close registers from ``step_ns_next`` (7.4 and 7.7 ps) and the stream gate placement time (7.2 ps). The run before this version's merges, on the layout changes alone, gave 2,597 ps (1,954,906 cells), with its latest path from one egress channel's editor (``beat``) into another channel's reader (``read_words``), which the present run no longer lists. Since that run the gate list registers the fetched runs after the bank select and forms the close as one three-input sum, which took the ``oper_bank`` paths off the list. The estimate of the whole design moves by tens of picoseconds between runs of nearly the same design and names a different latest path each time: the run before this version's timing changes gave 2,572 ps (latest path in a gate list from ``oper_bank`` into ``entry_close_step``, the close time of a prefetched entry), and the two runs before that, on the design without the last egress reader change, gave 2,662 ps (latest path in the stream gate search, ``start_time`` into ``seconds_less``) and 2,633 ps (latest path in the transparent clock stage of a preemptable transmit stream, ``ingress_count`` into ``residence``). Attempts, in order: the stream table hash written as a 320-step chain (8,410 ps), made a flat exclusive-or network; the time step into the gate lists and the time into the timestamp offset adders (2,855 ps), closed by a registered copy of the time for every consumer with the step a cycle ahead and parallel seconds carries (2,663 and 2,689 ps); the gate list close logic, closed by keeping its countdowns and close times less the coming step (2,644 ps); the credit-based shaper's credit loop, closed by forming and clamping every outcome in parallel (2,625 ps, with the latest path from the management port's write address through the register bus and the scheduler's ``CONFIG_CHANGE`` decode into a gate list's ``swap_close_step``); the management port's write address and data registered before any decode, so a write takes place in the cycle after both are taken (2,688 ps, the management path then kept 93 ps, and a gate list's path from ``swap_step`` through the run add and the minimum compares into its close register was 102 ps short); the close times that a gate list start or entry change loads kept ready in registers (2,615 ps, latest path in a port's transmit timestamp offset); both second closes of a list start formed ahead of the start selection and the stream gate search's seconds less one formed beside the difference (2,654 and 2,664 ps). Forming every carry's seconds in the timestamp offset's first stage was tried and taken back, because it put the latest path of a run 1,926 ps over, from the time copy into those registers. The gate list close paths have had their two attempts and stay short by a few picoseconds. In this version the transparent clock's residence was split over two cycles, the timestamp offset's seconds carry limited to the low three bits, and the shaper credit and the cell writer's spares formed from registers so that their late inputs only meet a final compare or select. The residence and the timestamp offset are no longer among the latest paths, the spares went from 4.1 to 36.5 ps of slack, and the shaper credit shows 6.9 ps, because synthesis builds a path with the least area that meets the clock; synthesized alone with the same constraints, the shaper reaches 1,023 ps against 1,217 ps before the change. That run was made before the statistics family's change: its sum now has the RAM's read data registered before any logic, its forwarding selects registered, and the low 16 bits added in one stage and the carry into the high 48 bits in the next. In a synthesis of a 1,024-row family alone (RAMs as macros) the latest path of the read, forward and add went from 781 ps (into the 64-bit sum) to 597 ps (into the low bits). It was also made before this version's MAC merge receive, recovery counter, stream table and stream gate changes, so the design as it stands has not been synthesized whole. ``step_ns_next`` into the gate lists stays combinational (entry below) and its gate list paths keep 3.1 and 5.5 ps.
+     - The CI must end within 120 minutes on a two-core machine, and with the coverage step it cannot. One clean-clone run of ``.ci/run`` with an empty HOME, on this version before its last changes, took 4,274 s on eight cores of a machine that also ran two synthesis runs and other tests, and 24,617 s of processor time, so two cores need at least 205 minutes. Computed from the processor time of each part (README, section Build and test), the command needs about 11,500 s without the coverage step, about 100 minutes on two cores. Most of the time is simulation of the whole bridge: the default simulator takes about 2.4 ms of processor time a cycle of the default build (``top_meter_rate``, 448,661 cycles, took 1,060 s), and Verilator with coverage about 1.2 ms, after a build of about 985 s. Every top-level test starts with the buffer's clear after reset, 16,400 cycles in the eight-port builds and 32,784 in the four-port build, which is 1.2 million of the 3.5 million cycles of the top-level tests (39 s of the 52 s of ``top_latency``). A clear that did not walk the free lists one cell a cycle would save about 4,000 s of the whole run.
 
 Weaknesses
 ==========
@@ -40,20 +25,24 @@ Weaknesses
 
    * - Item
      - Reason
+   * - Clock margin at the slow corner
+     - ``make synth`` on this version estimates the layout of the default build at 2,495 ps against 2,560 ps (2,173,228 cells, 456,466 registers), so the clock is met with 65 ps to spare. Synthesis aims at 96% of the period (tools/README.rst), and the slacks here are against the period. Six paths keep less than 100 ps: a gate list's admin window, from ``window_fresh`` through the window select into the scheduler's register read (42.9 ps), kept so that the window is never behind its index (egress unit document); the start engine's remainder, ``bit_index`` into ``ns_rem`` (65.0 ps); the deferred count FIFO's ``head_bank`` (88.5 ps); the read count's ``clear_done`` output (93.7 ps); a gate list's ``entry_close_step`` (94.4 ps); and the queue's ``pop_desc_index`` (96.3 ps). Every other listed path keeps at least 102.8 ps. The estimate of the whole design moves between runs of nearly the same design. On this version before its last four changes (the time base's set with an adjustment, the recovery registers' address bits, the stream table size check and the reader's discard rule) it gave 2,633 ps, missed on a path from ``m_axis_tready`` through the host channel's editor into its deferred count FIFO, and with those changes but the reader's 2,585 ps, missed on the shaper credit. An output register with a skid entry in the host port, which took ``m_axis_tready`` off that path, made synthesis report the clock out of reach (4,932 ps, with a high-fanout net of the stream filter left unbuffered), so it was taken back and the path from ``m_axis_tready`` stays as it was. Earlier versions, aimed at the whole period, gave 2,572 to 2,662 ps with a different latest path each time. Units flattened into the top (the stream filters and gates, the recovery functions and the meters) show only when they hold one of the listed paths, so in this run every path of theirs keeps at least 102.8 ps. ``step_ns_next`` into the gate lists stays combinational (entry below), and its paths keep at least 94.4 ps.
+   * - Coverage measure
+     - ``make coverage``, run whole in CI, reached 99.7% of the RTL's lines (6,630 of 6,647) and 99.4% of its branches (2,708 of 2,725) over 110 tests with coverage data, against 90% of each, and hit all 60 cover points (``.ci/run`` on this version before its last changes, which added the remark tests' build under Verilator). A branch is every arm of an if, an else-if chain, a case and a conditional operator, counted once for its place in the source. Seven arms begin with a ``return``, which Verilator 5.052 never counts, so they stay missed whatever the tests do (``reduce_step``, ``charged`` and ``family_rows``). The 16 arms not taken are listed with their reasons in the test plan. Besides the seven, they are the default arms of four state machines and of the host port's receive counter case, the return wait saturation of the buffer's free lists, a ``GATE_STATUS`` write with its error bit clear, a stream gate search ending exactly on a cycle start, and the stream table engine's wait for a read port.
    * - Equivalence of the routed stream identification
      - ``make pnr-eq-streamid`` was stopped after 8 minutes without an answer, so the routed stream identification (121,850 cells) is not shown equal to its RTL.
    * - Equivalence of the routed ingress
      - ``make pnr-eq-ingress`` ends without an answer (exit 2) on the 126,134-cell netlist. The first run, without the reset, stopped after 19 minutes. The second named the reset and had a budget of 3,000 seconds, and stopped after 42 minutes with 1,405 registers of the RTL still unknown after reset, 1,197 registers without a partner and no relation found between the registers. The routed ingress is not shown equal to its RTL. A smaller ingress (fewer ports) or a check of each channel and parser alone was not tried.
    * - Step of the next cycle into the gate lists
-     - ``step_ns_next`` of the time interface is formed without a register, from the increment registers and the fraction, because a new increment is used from the third cycle after its write (interface reference, section Time) and the step of the next cycle already uses it in the cycle the increment register shows it. Its paths into the gate lists' close registers keep 3.1 and 5.5 ps in ``make synth``.
+     - ``step_ns_next`` of the time interface is formed without a register, from the increment registers and the fraction, because a new increment is used from the third cycle after its write (interface reference, section Time) and the step of the next cycle already uses it in the cycle the increment register shows it. Each gate list register that subtracts it forms its sum and the sum less 512 without it, so the step meets a 9-bit subtract and a select. In ``make synth`` its latest path, into a swap's cycle close, keeps 132.2 ps.
    * - Fast corner timing of exclusive-or cells
      - When the router reads the platform's fast-corner Liberty file of simple cells, it warns that the A-to-Y timing group of the XNOR2 and XOR2 cells has no match in the cell it links and passes it by. How paths through that pin are timed at the BC corner was not checked, so the BC hold slack of the layout table may leave them out.
+   * - Reduced buffer pool
+     - ``POOL_CELLS`` of ``nt_buffer`` below ``TOTAL_CELLS`` is built only by the layout, which synthesizes it with 4,096 cells. No test simulates a reduced pool: the buffer testbench configures its limits from the full pool, so a reduced build would need its own configuration.
    * - One-port RAM wrapper
      - ``nt_ram_1rw`` has no mapping to the PDK's one-port macros and keeps its array in registers at any size. No unit instantiates it.
    * - Run time of the per-stream bound tests
      - On a shared machine under the default simulator ``top_stream_command_bounds`` (111,184 cycles) took 386 seconds, ``top_stream_gate_time_change`` (89,694 cycles) 399 seconds and ``top_frer_family_copy`` (47,481 cycles) 289 seconds, and ``top_min_stream_stash`` (211,816 cycles on the minimum build) 258 seconds of processor time, past the two minutes that most top-level tests keep to. The loaded windows are short (15,528 cycles of commands, about 6,000 cycles of copies), and most of the time goes to filling the table to 87%, to writing the 512 recovery functions to setting up and reading back 256 gates, and in the stash test to the 7,300 table commands of the churn.
-   * - Per-stream bound tests under Verilator
-     - ``top_frer_family_copy``, ``top_frer_individual_counters``, ``top_stream_command_bounds``, ``top_min_stream_stash`` and ``top_stream_gate_time_change`` have been run under the default simulator only. They use no simulator-specific call, but no Verilator build of the whole design was made for them.
    * - Start slot of a timed table command
      - ``top_stream_command_bounds`` takes a command's starting maintenance slot to be the first cycle at or after its write in which the model picks no frame, and its answer the cycle in which ``irq`` is first seen high for the table done bit. The reference states neither the cycle in which a command first meets a slot nor the delay from the answer to ``irq``, so a design that took its command a cycle later would fail by that cycle.
    * - Cover point sampling
@@ -61,7 +50,7 @@ Weaknesses
    * - Learning of frames dropped by the meter or frame elimination
      - The learn is committed in cycle 10, behind the filter and gate verdict but before the meter's (cycle 12), so a frame that the meter or frame elimination drops still learns its source address.
    * - Stream filter and gate timing
-     - Cycle 9 holds an 8-to-1 select of a 443-bit gate record, five 80-bit time compares side by side and the record merge, and the gate engine's E2 four time additions side by side ahead of the record shift, so neither has two compares or adds in series. No path of the stream filters and gates was among the latest that ``make synth`` listed for the default build before this version's gate search change. The stream gate search, the latest path of one earlier run, now orders its two times a cycle before it forms their difference, splits the seconds differences in two halves and forms its result in two cycles (115 cycles a search), and the engine's E1 time compares are split in two and joined in E2. Synthesized alone at the default sizes (1,024 meters, 64 list entries) before that change, ``nt_filter_gate`` reached 1,561 ps by the layout estimate, its latest path running from the row select of an admin list's RAM in the gate command block to the table response. Cycle 3 of the MAC table holds a select among nine pending sets. The unit has not been laid out at the default size.
+     - Cycle 9 holds an 8-to-1 select of a 443-bit gate record, five 80-bit time compares side by side and the record merge, and the gate engine's E2 four time additions side by side ahead of the record shift, so neither has two compares or adds in series. The stream gate search orders its two times a cycle before it forms their difference, splits the seconds differences in two halves and forms its result in two cycles (115 cycles a search), and the engine's E1 time compares are split in two and joined in E2. In ``make synth`` the search is built apart and its latest path is not among the latest of the module lists, and the rest of the unit is flattened into the top, whose listed paths are all in the egress block, so every path of the unit keeps at least 102.8 ps (Clock margin at the slow corner). Synthesized alone at the default sizes (1,024 meters, 64 list entries) before the search was changed, ``nt_filter_gate`` reached 1,561 ps by the layout estimate, its latest path running from the row select of an admin list's RAM in the gate command block to the table response. Cycle 3 of the MAC table holds a select among nine pending sets. The unit has not been laid out at the default size.
    * - Stream gate margins
      - The exactness of every gate change rests on entries of at least 32 cycles, a look-back of 45 cycles and a refresh every 32 cycles. The margins are argued in the unit document for cycle increments up to 2.6 ns and checked by assertion in the unit test, not proved.
    * - Stream gate list storage
@@ -77,15 +66,17 @@ Weaknesses
    * - Cell write bound
      - The write bounds of 16 and 13 cycles from push to write are proved for one receive line's write logic under its arrival rules: one beat a cycle on the line, an idle cycle after an mPacket, the eops of frames of 64 bytes or more 10 cycles apart, and a preemptable frame cut only after seven beats of its fragment. The four-port bound was 12 cycles while fragments held eight beats, and grew by one cycle when the MAC merge receiver began to take fragments from 60 octets. Every cell is still written before the earliest verdict. That the port MACs and the host port keep these rules is asserted at the buffer's input in every simulation, not proved. A partner that sends non-final fragments shorter than 60 bytes breaks the last rule, and its cells can then wait up to 18 cycles (15 in the four-port build) or have their frame refused. The proof's wrapper restates the cell writer's push rules (a cell every four beats and at ``eop``, the first two at the eighth beat, banks in stripe order) instead of instantiating ``nt_buf_write``.
    * - Proofs of the invariants
-     - The invariants are proved at reduced sizes and widths, which each job takes by editing its own copy of the package: four cells a bank for the free list, two recovery functions with histories of 2 and 4 and sequence numbers of 3 and 4 bits, and meter rates, bursts and lengths of 3 to 7 bits. At the design's widths the meter property was not decided in 10 minutes. The recovery jobs are bounded at 20 cycles from reset, which reaches the wrap of the 3-bit sequence number only, because ``abc pdr`` ran 5 minutes on each without an answer. Not proved: the class queues of ``nt_egress_queue`` (``abc pdr`` ran 5 minutes without an answer at 4 and at 8 descriptors, and bounded model checking reached only 12 cycles in a minute, so its job file ``egress_queue.sby`` is kept out of ``FORMAL_JOBS``), the order of one queue's frames through the egress reader, the multicast read counts of the egress block (the last reader of a cell frees it once), recovery with the match algorithm, the reset timer or the latent error test, and the meter's forwarding of the state written in the cycle before a hit on the same meter. The class order is asserted in simulation (``pop_in_enqueue_order``), the forwarding is not. In simulation the recovery is checked frame by frame by its decision rules, not over a history.
+     - The invariants are proved at reduced sizes and widths, which each job takes by editing its own copy of the package: four cells a bank for the buffer's free list and for the read counts, two recovery functions with histories of 2 and 4 and sequence numbers of 3 and 4 bits, meter rates, bursts and lengths of 3 to 7 bits, two meters with 3-bit bursts for the forwarding, and two classes with four and eight descriptors for the class queues. At the design's widths the meter property was not decided in 10 minutes. The class queue is proved with its free list's outputs cut, and the free list on its own, each on the other's property (test plan, section Formal proofs). The class queue proof assumes that a reader takes a discard only while it holds no frame that has not started. Without that assumption a frame that a reader holds can keep a link to a discarded frame that has been freed, and handing it back then puts the freed descriptor back in its class. By reading the design, a reader could hold such a frame when a link fault began and then take discards, so the reader now asks for discards only while every frame it holds is on the wire (``want_discard``), which is what the proof assumes, and the assumption is not proved of the reader itself. A reader that holds an unstarted frame when the fault begins takes no discard until the link returns. Not proved: the order of one queue's frames through the egress reader, recovery with the match algorithm, the reset timer or the latent error test, and the meter's elapsed times. In simulation the recovery is checked frame by frame by its decision rules and by the forwarding of its state (``a_slot_on_latest``), not over a history.
    * - Transmit gap after a short last cell
-     - A reader is freed for its next frame by the grant of its frame's last read, which is ranked as if its cell were full, and the next frame's first cells are ranked by its first word, so that the next sop comes no later than 2 cycles after the MAC's last slot. The next frame's ranks are shortened by the words that the last cell of the frame on the wire lacks, which removed the late sop of ``make test-egress_seed21``. Three further cases are argued from the arbitration rules and have not been met by a test: in the four-port build the last cell of a three-cell frame (65 to 96 bytes) becomes urgent only at sop with a rank of 4 plus its words and the 4 other lines can pass it, so the next sop can come up to 2 cycles late, a line that passes at a frame boundary can do the same to an eight-port last cell, and a first-rank read can take the one cycle that the next frame's first reads have to spare. ``next_frame_in_time`` in the reader checker would report the first two. A popped frame's last cell is now ranked by the editor's need, so after a pop the next frame's first reads keep the same cycle as after other frames. None of these cases has been given a margin by design, and no directed test drives them. Behind a frame of up to four cells the next pick now comes in the cycle in which the MAC takes that frame's sop beat (section Scheduling of the egress unit document), so the next sop is valid 7 cycles later, 2 cycles before the limit behind an 8-beat frame, and one wait of its first reads uses one of them.
+     - A reader asks for its next frame in the cycle after its frame's last read is granted, and the next frame's first read of a bank can follow the last read there in the cycle it returns, so the next frame's first cell is in the ring 7 cycles after that grant. A last cell granted with a rank of 4 or more therefore leaves a frame whose R-TAG is stripped one cycle to spare and any other frame two (unit document, section Transmit gap), and a last cell is urgent one cell sooner than other cells, which gives it a margin of 4 ranks in the eight-port build. The reader checker asserts the leads in every test (``last_read_in_time``, ``next_frame_in_time``). In the four-port build the last cell of a three-cell frame (65 to 96 bytes) needs the link of the first cell and becomes urgent in the cycle before the sop, with a slack of ``1 + n`` cycles against a worst wait of 4, so the checker holds that frame to leads 2 cycles shorter, which meet the MAC's earliest start only for a next frame that keeps its R-TAG. That lead leaves no cycle for a wait of the next frame's first reads. The third-cell scenario, in which every line sends three-cell frames back to back with their third cells on one bank, with random R-TAG edits and then with every R-TAG kept, meets the case: ``make test-egress_third`` is a known failure under both simulators, and ``make test-egress_third_4p`` under the default simulator. Under Verilator the same scenario passes in the coverage build, which CI runs, and stops on a sop 3 cycles after the eop (channel 4, cycle 40,309) in the build of ``make test SIM=verilator``, whose register start values differ, so it is listed as a known failure of the default simulator alone. At seed 1 the four-port test stops on a frame 3 cycles after the eop of a three-cell frame under both simulators (channel 4, a frame not stripped under the default simulator and a stripped one under Verilator), and the eight-port test on a stripped frame 3 cycles after the eop under both simulators (channel 8), where nine lines' next frames ask one bank for their first cells at once. In the four-port steady state, lines that end frames on a bank with a short last cell can pass a cell there three times, and a pass at a frame boundary is not covered by the four-port margins (section Urgent wait).
+   * - Line rate with R-TAG strip
+     - The R-TAG stage offers a frame whose R-TAG is stripped one cycle after the editor offers it, so such a frame meets the MAC's earliest start only when its first cell is in the ring by the cycle in which the MAC takes the eop beat of the frame before. Behind a last cell granted within its rank bound it has a cycle to spare (entry above). Behind a frame of up to four cells the pick waits for that frame's start, and the next frame's first reads can wait only one cycle for a stripped frame behind an 8-beat frame, which the first reads of other lines' next frames on the same bank can take at line rate. ``make test-egress_strip SIM=verilator`` stopped at seed 1 on a stripped frame 3 cycles after such a frame's eop (channel 4, cycle 17,240), while the same test passes under the default simulator (1,560 frames), and ``make test-egress`` without an allowance stopped under the default simulator in the line-rate scenario on a stripped frame 3 cycles after the eop (channel 10, cycle 540,389). The egress testbench therefore allows a stripped frame behind a frame of up to four cells one cycle more outside the strip and third-cell scenarios. The strip scenario of the design before this version was not run under Verilator, so whether that case is new is not known. The case needs the pick of a frame behind a short frame before that frame's start, which the scheduling rule of the interface reference does not allow, or a shorter path from the pick to the first reads.
    * - Bank reads of a frame whose tag is popped
-     - The editor of a frame whose C-tag is popped takes the low half of the next stored word with each beat, so it needs every cell one beat sooner than its stored words say. The reader's ranks now count the words from the word the editor needs, and ``urgent_read_in_time`` checks that count. This makes a popped frame's requests one rank more urgent but gives them no more slack, because a request still becomes urgent at the same cell. In the four-port cases without margin (Bank read wait in the four-port build) a popped frame's third cell, urgent at sop with 7 words ahead of the editor's need, can therefore still be granted a cycle late. The worst and aligned scenarios with every tag popped (``make test-egress_4p``, scenario pop) showed no underrun and no failed assertion, but no test has been shown to drive that exact grant.
+     - The editor of a frame whose C-tag is popped takes the low half of the next stored word with each beat, so it needs every cell one beat sooner than its stored words say. The reader counts the words of such a frame's own cells from the editor's need from its sop load and before it, and ``urgent_read_in_time`` checks every urgent grant of the head frame, from the cycle before its sop, against that need. In the four-port build a popped frame's third cell is asked for and urgent from the cycle before the sop with 8 words ahead of the editor's need, so five such requests meeting at one bank are served in exactly their 5 cycles, the last with 4 words ahead: in time, with no margin. No test has driven that grant to exactly 4 words ahead: over the pop scenario of ``make test-egress_4p`` (416 urgent grants of popped third cells) and the third-cell scenario the fewest was 6 and 7, under both simulators, with no underrun.
    * - Bank read wait in the four-port build
-     - Five urgent requests meeting at one bank are served in exactly the five cycles of slack the third cell allows, so the margin is zero. A cell in steady state can wait its whole slack of 11 cycles, because a line's last cell, ranked up to 3 below its words ahead, can pass it a third time, and a pass at a frame boundary is not covered. The bound checker asserts in every test that an urgent read of the frame on the wire is granted with at least 4 words ahead (``urgent_read_in_time``), and no test has failed it.
+     - A cell whose link comes with a response is asked for in the cycle that response arrives, and the third cell of a frame starting from idle is urgent from the cycle before its sop, so five urgent requests with 9 words ahead meeting at one bank are served with one cycle to spare. A popped frame's third cell has no margin (entry above). A cell in steady state can wait its whole slack of 11 cycles for two requests of each other line and a third of a line that ends a frame on that bank with a short last cell, and a pass at a frame boundary is not covered. The bound checker asserts in every test that an urgent read of the head frame is granted with at least 4 words ahead of the editor's need (``urgent_read_in_time``).
    * - Bank read rank of fresh frames
-     - The first rank and its 1-cycle wait hold only for a fresh frame: enqueued to an empty queue on a line that has sent nothing for 16 cycles. A frame enqueued within 16 cycles of its line's last frame, or one that waited for its gate, can wait behind urgent reads of other ports as before. The wait bounds are argued from the arbitration rules and checked by the busy-bank, worst and aligned scenarios, not proved. A first-rank read can pass a next frame's first cell and so take the cycle to spare that the next frame's first reads have, and after a pop make that line's next sop a cycle late.
+     - The first rank and its 1-cycle wait hold only for a fresh frame: enqueued to an empty queue on a line that has sent nothing for 16 cycles. A frame enqueued within 16 cycles of its line's last frame, or one that waited for its gate, can wait behind urgent reads of other ports as before. The wait bounds are argued from the arbitration rules and checked by the busy-bank, worst and aligned scenarios, not proved. A first-rank read can pass a next frame's first cell and so take the cycle that the next frame's first reads have to spare for a stripped frame. ``make test-egress_4p`` and ``make test-egress``, scenario pop gap, send fresh frames to an idle port while every other line sends popped frames with one-word last cells back to back, and met no late sop.
    * - Bank RAMs need one read and one write a cycle
      - The PDK's large macros have one port, so the bank, link and count RAMs are built from tiles of the 128-by-64 register file macro, the only one with a read and a write port: 3,072 tiles in the four-port build. A buffer of that many macros is not laid out, and no parameter reduces it, because the RAM depths follow the package's pool of 65,536 cells (``TOTAL_CELLS``). A larger two-port macro or a two-macro arrangement of the one-port RAMs is needed, and for a reduced layout the pool as a parameter of the buffer and the egress block.
    * - IPv6 extension headers
@@ -101,11 +92,11 @@ Weaknesses
    * - MAC merge link model scope
      - The protocol model leaves out hold and release, link fault, reset, disabling and restarting verification, and the whole frames sent while verification runs. These are covered only by the directed and random cases of ``make test-mac_mm``. Its run time (103 seconds on a loaded machine) brings ``make model`` close to its five-minute limit.
    * - MAC merge resume and timing
-     - A continuation starts when the stream has its next beat, and the egress reader must then keep up as at a frame start, or the frame underruns. The unit testbench's sources never stall, so only the top-level tests exercise this. The whole design has not been synthesized with the byte-granular receive path. A synthesis of the port alone at the slow corner (the synthesis script pointed at ``nt_port`` in a scratch run, not a make target) estimated 1,252 ps, with its latest path in the transparent clock stage. Its latest register path into the preemptable receive MAC arrives at 1,298 ps (slack 1,182 ps), from the tail byte count through the tail CRC and the mCRC compare into the load of the ingress stamps, and the express receive MAC keeps 1,316 ps of slack. The last ``make synth`` run, made before the byte-granular receive path, put the latest MAC merge paths from the egress stream's data into a transmit MAC's slot register, with 3.1 ps of slack on the preemptable MAC and 15.5 ps on the express MAC, and from the preemptable MAC's timestamp valid to the port's ``tx_ts_valid`` output with 11.8 ps.
+     - A continuation starts when the stream has its next beat, and the egress reader must then keep up as at a frame start, or the frame underruns. The unit testbench's sources never stall, so only the top-level tests exercise this. In ``make synth`` the port is built apart. Its latest paths are the receive MACs' outputs to the ingress channels (105.8 ps express, 109.8 ps preemptable), the egress stream's data through the transparent clock stage into a transmit MAC's slot register (112.8 ps preemptable, 125.6 ps express) and, among its register paths, the preemptable receive MAC's end position into its ``eop`` (143.3 ps). A synthesis of the port alone at the slow corner (the synthesis script pointed at ``nt_port`` in a scratch run, not a make target), before this version's timing changes, estimated 1,252 ps.
    * - MAC merge unit testbench
      - The line model, the model transmitter and the delimiter table in the testbench were written by the designer of the sublayer, from the standard and the interface reference, not by a separate verifier. The preemption delay bound is measured, not asserted. The coverage of the MAC unit tests is in the coverage entry above.
-   * - Egress start permit blocks its MAC
-     - Not built to the interface reference, which states that a frame offered without its start permit goes back to the head of its class queue while its MAC goes on with other classes (section Egress scheduler, Start of a frame). The design still keeps the frame's first word until its class opens again with room for it, so the later frames of that MAC wait behind it, whatever their class, for up to a gate cycle. Returning the frame needs the offered sop beat withdrawn from the editor and the R-TAG stage, the descriptor index kept until the frame starts and a returned head for each class in the queue, the class tracker's entry undone, the credit sent at the start instead of at the last read, and reads before the start that neither free a cell nor count a multicast read, with those frees and counts made once the frame starts. None of this is in the design, and ``make test-sched_return``, which runs the review case S3 and the same case without preemption against the interface reference, fails. At the top level ``top_sched_permit`` fails for the same reason: the class 1 frames behind a held class 2 frame start 371 cycles after the express frame ends on the preemptable MAC, and 435 and 441 cycles after a class 0 frame ends with every class express, after the held frame, where the reference allows 24.
+   * - Egress frame return
+     - A frame offered without its start permit goes back to its queue (unit description Egress block, section Start permit). The cells it read before its start are counted and freed only when the editor releases them after the start, through a FIFO of 16 cells a channel that a bank drains in cycles whose read counts no reader. No bound is proved for that wait. The FIFO cannot overflow, because a frame's sop is loaded only while the FIFO holds at most 8 cells, but a channel whose FIFO stays above 8 would hold its next sop back. Under the light bank load of ``make test-sched`` and ``make test-sched_return`` a FIFO held at most 2 cells, but ``make test-egress_4p SIM=verilator`` filled one to all 16 and ``make test-egress SIM=verilator`` to 15, so a sop waited for room in their full-load scenarios. Both runs still passed with no underrun and every queued sop within its eop-to-sop limit (worst 1 and 2 cycles). Which scenario filled it was not traced. A bank serves the lowest channel first and gives discard reads the count slot before deferred counts. Serving deferred counts ahead of discard reads, or the channels in turn, would shorten the wait, and neither is built. These frees come up to about 32 cycles later than a count at the read would, which raises the buffer's pool and bank counts for that time. A frame that goes back is read again whole when it is picked again. After a change of ``PREEMPT_CLASSES`` a class is not picked for one reader while the other still holds a frame of it, so that a frame handed back never links to a frame the other reader has sent.
    * - Egress close time conservative
      - During a cycle extended under a pending swap, and for a run from entry 0 that reaches past the cycle end, the close time is earlier than the true close, so a frame that would fit can be held back. In the cycle after a time change the close of a pending swap or replacement that is being placed again still counts, which can hold a frame back for that cycle.
    * - Gate list RAM size
@@ -113,9 +104,7 @@ Weaknesses
    * - Scheduler testbench
      - Its MAC models never preempt, and it checks strict priority among eligible classes only through the bound checker's assertion that a popped class is eligible. Its reference schedule, including the replacement and swap after a time change with a swap pending and the admin entries read back, was written by the unit's designer from the interface reference.
    * - Start of a stripped frame
-     - A frame whose R-TAG is stripped leaves the transmit stage one cycle later than other frames. The egress unit test measured a worst enqueue-to-sop time of 9 cycles against its limit of 10 (``make test-egress``); the top-level latency test was not run with the stage. The stage's byte selection now lies on the path from the editor's output register to the MAC, and no synthesis has checked that path.
-   * - Line rate with R-TAG strip
-     - The R-TAG stage offers a frame whose R-TAG is stripped one cycle after the editor offers it, because the stage fills each stripped beat from the next one and the transparent clock stage takes the sop beat in the MAC's start cycle. The sop still meets the MAC's earliest start unless the editor offers it at its bound of 2 cycles after the MAC's last slot (unit document, section Transmit gap), and then it is a cycle late. Under the default simulator, ``make test-egress`` and ``make test-egress_4p`` run with no allowance for the strip met no late sop (19,141 and 14,385 queued frames, worst 2 cycles), and ``make test-egress_strip`` and ``make test-egress_strip_4p`` strip every frame at 64, 65, 127 and 1,500 bytes and in a random mix on every port at once (1,560 and 780 queued frames, none late). The same two unit tests under Verilator without the allowance stopped on a sop 3 cycles after the eop (channel 12 at cycle 532,032 and channel 6 at cycle 384,051), and with the allowance of one cycle for a stripped frame put back both pass (18,788 and 14,412 queued frames, 3,499 and 2,342 of them stripped), so the late frames were stripped ones. The egress testbench therefore keeps that allowance outside the strip scenario. At the top level ``make test-top_line_rate_rtag``, with every frame stripped at full rate, found 6 of 3,640 gaps of 16 bytes, all between 64-byte frames, on the reader before a frame marked for strip counted as started when the R-TAG stage takes its sop beat. On the design as it stands it passes: 3,640 gaps averaging 11.97 bytes, none outside 9 to 15, and ``top_min_line_rate_rtag`` passes on the four-port build. The case is still met in the unit testbench under Verilator, which is why that testbench keeps its allowance. The four-port unit test showed the late case on an earlier version of the reader, and an eop-to-sop of 3 cycles on the host channel, which has no R-TAG stage, was seen under Verilator on the design before these changes. Closing it in every case needs either a sop one cycle earlier for a frame to be stripped, from the reader, or the strip in the editor, which would need three stored words a beat where a tag push and the strip meet in one beat. Offering the sop at once and filling the stage while the MAC sends its preamble was tried and underran in the unit testbench, whose MACs take the sop beat in their start cycle as the transparent clock stage does.
+     - A frame whose R-TAG is stripped leaves the transmit stage one cycle later than other frames. The egress unit test measured a worst enqueue-to-sop time of 9 cycles against its limit of 10 (``make test-egress``); the top-level latency test was not run with the stage. The stage's byte selection lies on the path from the editor's output register to the MAC. In ``make synth`` the port's part of that path, from the egress stream into a transmit MAC's slot register, keeps 112.8 ps, and no path of the stage is among the listed paths of the top, so every path of it keeps at least 102.8 ps (Clock margin at the slow corner).
    * - Reset timeout bound
      - The bound of the interface reference (10,554 cycles in the eight-port build after the period ends, 2,076 with four ports, plus 10 or 2 cycles a command of tables 7 and 8) is counted from the receive arrival rule and the ingress pick bound, which rest on the arguments and proofs of the ingress unit. ``nt_frer_scan_check`` asserts it for every scan in the top-level tests, none of which loads the pipeline near the rule's limit. ``make test-frer`` drives nine frames in every ten slots, the rule's long-run limit, and measured the last of 64 resets 8,274 cycles after the first frame against 10,842; the bursts of up to 161 picks that the rule allows are not driven by any test.
    * - Latent steps after a decision on the same state
@@ -127,9 +116,9 @@ Weaknesses
    * - Recovery pipeline model bound
      - The Murphi model of the recovery pipeline explores runs of four operations with any idle cycles between them, so it is a bounded search, not a proof. With the timer a scan visit takes from the decision before it, four operations take 1,354,679 states and 54 seconds; five operations took 265 seconds on two cores without an error before that rule was added, and have not been run since.
    * - Recovery decision loop timing
-     - The cycle 12 loop holds a state select, a history bit test and shift, and a 20-bit saturating add, and stays in one cycle. A synthesis of ``nt_frer`` alone at history 32, on the design before a scan visit took the timer of the decision before it, reached 898 ps with its latest path in the cycle 11 preparation (``s11`` into ``s12_test_due``), not in the loop. A synthesis of ``nt_frer_recovery`` alone on the present design (history 32, RAMs as macros, ports given 1,000 ps of the period) estimated 1,299 ps, set by its ports. Neither has been run within the whole design.
+     - The cycle 12 loop holds a state select, a history bit test and shift, and a 20-bit saturating add, and stays in one cycle. A synthesis of ``nt_frer`` alone at history 32, on the design before a scan visit took the timer of the decision before it, reached 898 ps with its latest path in the cycle 11 preparation (``s11`` into ``s12_test_due``), not in the loop. A synthesis of ``nt_frer_recovery`` alone (history 32, RAMs as macros, ports given 1,000 ps of the period) estimated 1,299 ps, set by its ports. In ``make synth`` the unit is flattened into the top, whose listed paths are all in the egress block, so every path of the loop keeps at least 102.8 ps, and the run names none of its own.
    * - Meter timing
-     - The meter and one counter family met the clock only in a synthesis of the unit alone with the RAM as a black box, whose output time was assumed, and by the synthesis estimate of the layout. The margin left is a few picoseconds. The meter unit, laid out alone with 256 meters, keeps 932.6 ps of setup slack at the slow corner (README, section Layout), and the statistics unit, which holds the counter families, has not been laid out.
+     - The meter and one counter family met the clock in a synthesis of the unit alone with the RAM as a black box, whose output time was assumed, and by the synthesis estimate of the layout. In ``make synth`` the counter families are built apart and keep at least 105.0 ps (a copied row into the register file), while the meter is flattened into the top, whose listed paths are in the egress block, so its paths keep at least 102.8 ps and none is named. The meter unit, laid out alone with 256 meters, keeps 932.6 ps of setup slack at the slow corner (README, section Layout), and the statistics unit, which holds the counter families, has not been laid out.
    * - Meter refresh bound
      - The refill is exact only while every meter is rewritten within 2^20 cycles. Idle positions refresh the meters in turn, which meets the bound with a large margin at the pipeline's load limit, but the margin is argued, not asserted.
    * - Meter and family RAM ports
@@ -160,22 +149,24 @@ Weaknesses
      - A stash entry goes back to a bucket only when a delete frees a slot of one of its buckets. A kick path never frees a slot, so this keeps every stash entry's buckets full, but an entry whose buckets stay full stays in the stash however long the table runs.
    * - Port fields of IP stream keys
      - Whether the UDP ports belong to an IP key is set per port, not per entry, so one port cannot hold streams identified with and without their ports.
-   * - Statistics test run time
-     - ``make test-stats_family`` drives byte counters past 2^32 at 8,191 bytes an event, about 671,000 cycles, which took 300 to 500 seconds under the default simulator on a shared machine and 10 seconds under Verilator.
+   * - Counters loaded near 2^32
+     - ``make test-stats_family`` and ``make test-regs`` load their byte counters near 2^32 by a write into the RAM tiles before the carry phase, in place of counting there at 8,191 bytes an event (671,000 and 524,000 cycles). The load relies on the tile layout of ``nt_ram_1r1w`` and on the statistics sweep's write-back signals, so a change of either must be followed in the two testbenches. The carry phase of ``stats_family`` now makes about 820 copies under the carry load where it made about 12,900, so the copy bound under that load is sampled less, and a byte counter's low bits are no longer counted through every value below the load. A dropped carry on the port write-back, the port read and the recovery family's copy sum is still caught by both tests.
    * - Latent error resets in the model
      - The reference model does not follow scan visits, so it never counts latent error resets (recovery counter 7). ``top_stats`` checks that counter against its own count from the reset rule, at read times where the count is certain, and no other test moves it.
+   * - Reset under multicast
+     - ``top_reset_multicast`` does not see cell indices. That its traffic after reset takes every cell follows from the free list order of the buffer unit document (never-used cells in index order before any freed cell) and from the frame count, not from an observation. A cell whose read count came out of reset wrong and was never freed would not be found at the top level, because the buffer's checkers catch a cell freed twice, not a cell left out of the free list.
    * - Buffer exhaustion in the model
      - The model does not predict a frame that finds no cell. ``top_no_buffer`` names the frames that find no cell from the buffer unit's spare cells (two a bank for each channel), and it reads ``RX_FRAMES`` and ``RX_BYTES`` of such a frame as counting it, which the interface reference does not state. The held frames are cleared by a reset, so their transmission is not checked.
    * - Counter audit
      - The table of counters and tests in the verification plan was drawn up by reading the tests and the model, not from a coverage run of the counter values.
-   * - Run time of the busy-bank and statistics tests
-     - ``top_express_busy_banks``, ``top_no_buffer`` and ``top_stats`` took about 3.5, 2.8 and 2.3 minutes under the default simulator on a shared machine, past the two minutes that most top-level tests keep to. The busy-bank sweep runs 128 trials of about 350 cycles, and the buffer fill needs 2 MiB on the receive lines.
+   * - Run time of the busy-bank, statistics and multicast reset tests
+     - ``top_express_busy_banks``, ``top_no_buffer`` and ``top_stats`` took about 3.5, 2.8 and 2.3 minutes under the default simulator on a shared machine, and ``top_reset_multicast`` (115,909 cycles) 261 seconds of processor time, past the two minutes that most top-level tests keep to. The busy-bank sweep runs 128 trials of about 350 cycles, the buffer fill needs 2 MiB on the receive lines, and the multicast traffic after reset sends two copies of 2.1 MiB through eight ports.
    * - Bank imbalance
      - Admission limits every bank to its share of the headroom, so no bank runs out of cells while ``HEADROOM_CELLS`` is at least 3,808 (eight ports) or 1,476 (four ports), as counted in the buffer unit document (section Headroom). The price is that frames are refused while the pool has room when the banks are used unevenly: in ``make test-buffer_stripe`` the 60-cell frames are refused by bank 0's limit with 8,248 cells of the pool unused. The count bounds the free cells of a bank, not the wait of a channel for a refill from a list that holds cells, and it rests on the writer's depths typed into ``nt_buf_headroom_check``.
    * - R-TAG behind three received tags
      - The transmit stage looks behind a third tag only when the VLAN editor pushed one, as the parser finds an R-TAG behind at most two tags. A frame received with three tags and an R-TAG is sent with no R-TAG action, as the parser's flag says, and an R-TAG inserted in a frame received with three tags goes between its second and third tag.
    * - One-step transparent clock timing
-     - The residence is formed over two cycles, and its add is no longer among the latest paths of ``make synth``. The stage's latest paths there run from its PTP offset register into its held beat (11.9 ps of slack) and, through the MAC's start decision, to the stage's ``ready`` for a ``sop`` beat (24.4 ps on the preemptable stage, 29.7 ps on the express one). A port synthesized alone reaches 1,129 ps, with the same ``ready`` path as its latest.
+     - The residence is summed over two cycles, as one carry-save row of the two counts and the offset followed by two 24-bit halves. In ``make synth`` no register path of the stage is among the port's four latest, the fourth of which keeps 153.1 ps, and the stage lies on the port's path from the egress stream's data into a transmit MAC's slot register (112.8 ps preemptable, 125.6 ps express). A port synthesized alone, before this version's changes, reached 1,129 ps.
    * - Transparent clock tests take the egress start from the line
      - The scoreboard applies the correction for the start character it saw, so the tests check the residence given the start, and the start itself only by the scheduling rules every test applies.
    * - Run time of the bank admission test

@@ -83,7 +83,7 @@ When reader r has read the last cell of a frame copy, or discarded it at the hea
 Transmit stream (``nt_stream_if``, bundled as ``nt_stream_bus_if``)
 -------------------------------------------------------------------
 
-The egress block drives edited frames, destination address first, without FCS, with ``meta`` valid on ``sop``. The MAC raises ``ready`` in every cycle in which it takes a beat. Once a frame has started, the MAC takes a beat in every cycle until ``eop`` except where it inserts nothing, and a cycle with ``ready`` high and ``valid`` low inside a frame is an underrun. On an underrun, or a beat with ``err`` set, the MAC ends the frame on the line with an error character, counts it, and takes and discards the remaining beats of the frame. A frame's ``sop`` beat is valid at most 10 cycles after its enqueue on an idle port. The port's transparent clock stage takes the ``sop`` beat in the cycle in which the MAC decides to start the frame, and every later beat one cycle before the MAC takes it, so the start character is on ``gmii_txd`` exactly 4 cycles after the ``sop`` beat is taken. The stage reads ``meta.edit`` and ``meta.ingress_elapsed`` at the ``sop`` beat.
+The egress block drives edited frames, destination address first, without FCS, with ``meta`` valid on ``sop``. The MAC raises ``ready`` in every cycle in which it takes a beat. Once a frame has started, the MAC takes a beat in every cycle until ``eop`` except where it inserts nothing, and a cycle with ``ready`` high and ``valid`` low inside a frame is an underrun. On an underrun, or a beat with ``err`` set, the MAC ends the frame on the line with an error character, counts it, and takes and discards the remaining beats of the frame. A frame's ``sop`` beat is valid at most 10 cycles after its enqueue on an idle port. The MAC starts a frame only in a cycle in which ``start_ok`` is high. A ``sop`` beat that is offered with ``start_ok`` low and not taken can be withdrawn: the egress block keeps it one more cycle with ``start_ok`` low and then drops ``valid``, and the frame goes back to its queue. The port's transparent clock stage takes the ``sop`` beat in the cycle in which the MAC decides to start the frame, and every later beat one cycle before the MAC takes it, so the start character is on ``gmii_txd`` exactly 4 cycles after the ``sop`` beat is taken. The stage reads ``meta.edit`` and ``meta.ingress_elapsed`` at the ``sop`` beat.
 
 Table command (``nt_tbl_cmd_if``)
 ---------------------------------

@@ -87,9 +87,13 @@ Every test builds once per build and is selected by a plusarg. Each one starts f
      - MAC table rules, set hash, table commands, admission, aging
      - move; static over learn; learn skipped and not skipped; lookup hit and miss; flush by port; bad flush port; copy refused; headroom; aged entry; aging stopped
    * - ``top_vlan``
-     - PVID and default priority, tagged and priority-tagged frames, egress tag insert, rewrite and removal with padding to 60 bytes, DEI kept, acceptable frame types 1, 2 and 3, ingress filtering, a VID without members, a remapped ``PCP_CLASS``, an S-tagged frame taken as untagged, and eCPRI frames.
+     - PVID and default priority, tagged and priority-tagged frames, egress tag insert, rewrite and removal with padding to 60 bytes, DEI kept, acceptable frame types 1, 2 and 3, ingress filtering, a VID without members, a remapped ``PCP_CLASS``, a frame with an S-tag and a C-tag taken as untagged, and eCPRI frames.
      - VLAN classification and egress tagging
      - insert; remove; rewrite; each drop reason
+   * - ``top_vlan_stag``
+     - Frames with an S-tag alone of 64 to 1,500 bytes, half of them with an R-TAG behind it, from two ports whose PVID is 40, flooded to every port of VID 40 as broadcast and as unknown unicast. Two ports send VID 40 tagged, so a C-tag is pushed ahead of the S-tag, and the others send the S-tag as received. The broadcast frames hit a null stream that inserts or rewrites the R-TAG on a pushing port and a plain port and strips it on two others, with its generator wrapping from 65,535 to 0. The generator row is compared with the model.
+     - An S-tag alone is untagged for forwarding; the R-TAG behind an S-tag and a pushed C-tag
+     - ``cover_tags_s``; ``cover_tags_s_rtag``; strip to under 64 bytes
    * - ``top_host``
      - PTP over Ethernet, IPv4 and IPv6 and link-local frames trapped to the host with reason, length and ingress timestamp (with positive and negative ``RX_TS_OFFSET``), the same frames forwarded where trapping is off, directed host frames with and without a class and with egress timestamp requests (tags, ports and times in the FIFO with ``TX_TS_OFFSET``), a directed mask limited to the ports that exist, a directed copy back to the host whose prefix carries the time of its first word after the prefix plus ``RX_TS_OFFSET`` of port 8, a link-local frame from the host without a directed mask (``DROP_NO_DEST``), transfers whose ``tlast`` comes on the first or second prefix word followed by a good frame, host frames forwarded by the tables, host length limits and a table entry toward the host. Time set and adjust commands are checked through the timestamps of trapped frames, and a read of ``TIME_NS`` must fall between its address and data cycles. The host sink holds back at random throughout.
      - Host port, traps, timestamps, time base
@@ -138,6 +142,10 @@ Every test builds once per build and is selected by a plusarg. Each one starts f
      - Every port sends 750 two-cell frames in step with the others, so the banks stay tied and each frame starts in its channel's preferred bank. Frames that start in the first or the last bank go to ports 0, 1, 4 and 5 and the others to ports 2, 3, 6 and 7, all held with ``TX_ENABLE`` clear. The second four are released until their frames have left, which leaves 3,000 cells in bank 0, 1,500 in banks 1 and 3 and none in bank 2. Meanwhile 920 frames of 60 cells (15 a bank) start toward every port and fill the banks evenly, so bank 0 reaches its limit of 15,360 cells with the pool at 55,440 of 61,440. The model predicts 824 admitted and 96 refused. No port may count ``DROP_NO_BUFFER``, ``DROP_ADMISSION`` must equal the model at every port, and every admitted frame must leave whole and in order once the ports are released. A headroom of 65,476 then leaves a bank limit of 15 cells and a pool limit of 60, so a 61-cell frame is refused and a 60-cell frame is admitted only when every count has returned to zero. Under both simulators the counters equalled the model's 824 and 96 and no frame counted in ``DROP_NO_BUFFER`` (``make test-top_bank_admission``). Without the bank limit the same traffic leaves 32 frames without a cell.
      - Bank limit at the reset headroom; no frame without a cell
      - refusal by a bank with the pool below its limit; refusals in pick order; counts back to zero; the limits met with equality
+   * - ``top_reset_multicast``
+     - Ports 4 to 7 hold their queues with ``TX_ENABLE`` clear while every port sends 1,924-byte frames (60 cells, 15 a bank) to a sending and a held port, and every fourth frame to two held ports, so copies wait with one or no copy read. Reset falls with frames on every receive line and on the sending ports' transmit lines. After initialization every port sends 144 frames at line rate, each to the next two ports, then each preemptable channel and the host send one. Every frame is checked against the model, and the buffer's checkers (every cell leaves its free list once and comes back once) must not fire. After reset each bank hands out its cells in index order before any freed cell (buffer unit document, section Free list), so the 1,161 frames, which take 17,415 cells of every bank of 16,384, pass every never-used cell of each bank with frames of every express channel to spare. The spares that each channel holds from reset are used only by a frame of that channel, which is why the preemptable channels and the host send last.
+     - Review case R5: a reset under multicast followed by traffic through every cell
+     - read counts cleared under queued copies; every cell of every bank written and read again by a multicast frame
    * - ``top_reassembly_drops``
      - MAC merge on every port's receive side. In each round a port receives a start fragment of 64 bytes left open, a 71-byte express frame whose terminate is in lane 3, and a start fragment in lane 0 of the next cycle that drops the open frame and is sent whole, so the port's requests come at c + 5, c + 6 and c + 15. Rounds of a second kind add another open fragment before the last start fragment (c + 5, c + 6, c + 17 and c + 26), and rounds of a third kind send twice an open fragment and a start fragment sent whole with no express frame, so the preemptable channel's requests come 8, 12, 9 and 12 cycles apart. Every port runs 24 rounds of each kind back to back in step with the others, then eight phases of 24 rounds of random kinds from a random offset a port, while the host sends 60-byte frames ten cycles apart. Every frame is checked against the model, which takes each drop's request five cycles after the cycle of the delimiter that drops it, and ``MM_ASSEMBLY_ERR`` counts each drop. The bridge's checkers, the request queue's overflow assertion and the arrival rule among them, must not fire. The model's deepest channel queue must stay within three requests and its longest wait for a pick within 26 cycles. Under both simulators the model measured at most two requests in a queue and a longest wait of 15 cycles (``make test-top_reassembly_drops``).
      - Requests of reassembly drops at the closest spacings the arrival rule allows without a link fault, on every port at once
@@ -233,6 +241,9 @@ Every frame leaving a port is matched against the model as before; a preemptable
    * - ``top_sched_gcl_readback``
      - ``GCL_DATA0`` and ``GCL_DATA1`` of every admin entry after initialization (all gates closed, interval 32), after a list is written, after writes of single bytes, after a ``GCL_DATA0`` write alone, while a swap is pending and after a write refused then, and after the swap. A second list that rewrites three of its four entries and the interval of the fourth by two bytes then runs, and ``GATE_STATUS`` and every frame must follow the model's list.
      - Admin list read-back before and after a swap
+   * - ``top_sched_gate_frame_end``
+     - One port sends class 0 frames of 64 to 160 bytes at line rate to a port whose list closes class 7 for 100 ns and opens it for 120 ns, and another port sends a class 7 frame every ten of them, so gate changes fall in the cycle in which the MAC takes a frame's last beat. Every frame must lie in the model's windows, and the test fails when no frame's last beat, taken two cycles before its terminate leaves the line, falls in a cycle of a gate change.
+     - ``cover_gate_change_at_frame_end``
 
 Frame sources
 =============
@@ -297,8 +308,11 @@ Every test below runs on its own seed, checks every frame at every egress port a
      - CIR and EIR of 100 Mb/s, 1, 10 and 25 Gb/s on eight meters at once, each offered more than its rate (the 25 Gb/s meters by two ports), yellow with coupling clear. The realized rate over 400,000 cycles is the green or yellow bytes from the meter counters plus the change of the level read through the meter table, over the difference of the two ``METER_READ_TIME`` values, and must be within 0.5%.
      - realized rates; R10
    * - ``top_frer``
-     - A talker stream numbered by a generator and split to two ports with an R-TAG, looped back by the testbench into two other ports with independent random loss on each path (never both copies of a number), eliminated by vector recovery and stripped toward the listener, which must hear every number once and in order. The generator is set to 65,530 so the numbers wrap with one number lost on both paths, and a pause past the reset period resets the function. Copies of one number on two ports whose first has a bad FCS, or is red at a meter that was never written, with the good copy forwarded. Vector recovery at history 2 and at the build's history and match recovery with old, duplicate, rogue and tagless frames, take-no-sequence, individual recovery, and latent error detection raising ``FRER_LATENT`` and ``IRQ_STATUS`` bit 9 on one path and staying quiet after a clear with both paths. Recovery and generator counters.
+     - A talker stream numbered by a generator and split to two ports with an R-TAG, looped back by the testbench into two other ports with independent random loss on each path (never both copies of a number), eliminated by vector recovery and stripped toward the listener, which must hear every number once and in order. The generator is set to 65,530 so the numbers wrap with one number lost on both paths, and a pause past the reset period resets the function. The number lost on both paths is 0, so the function never sees 0 right after 65,535. Copies of one number on two ports whose first has a bad FCS, or is red at a meter that was never written, with the good copy forwarded. Vector recovery at history 2 and at the build's history and match recovery with old, duplicate, rogue and tagless frames, take-no-sequence, individual recovery, and latent error detection raising ``FRER_LATENT`` and ``IRQ_STATUS`` bit 9 on one path and staying quiet after a clear with both paths. Recovery and generator counters.
      - generation, R-TAG, splitting, two-path elimination, wrap, recovery algorithms, latent errors; S1
+   * - ``top_frer_wrap``
+     - A vector function of history 4 with a reset period of 10 ticks of 100 cycles on one path receives 65,532, 65,533, 65,535, 0, 2 and 5 to 8, so it sees 0 right after 65,535 and counts 65,534, 1, 3 and 4 as lost as they leave the history, after the wrap. A pause past the period resets it. Two paths then cross the wrap, each losing other numbers, with 65,535 and 2 lost on both, and a match function receives 65,534, 65,535 twice, 0 twice, 1, 65,535 and 2. The listener must hear each number once, in order on one path, and the passed, out-of-order, lost and resets counters of the vector function must equal counts worked out from the algorithm as well as the model's.
+     - wrap at 65,535 with a loss and a reset timeout on one function; elimination across the wrap; match across the wrap
    * - ``top_stream_reset``
      - Reset in mid-traffic with every per-stream stage in use, reads and writes of the per-stream regions from the first cycle after reset, counter families reading zero during initialization, every table back to its initial state, then clean traffic with the counters from zero.
      - reset in mid-traffic, access in the first cycle after reset, counter families
@@ -323,6 +337,8 @@ Every test below runs on its own seed, checks every frame at every egress port a
    * - ``top_stream_gate_time_change``
      - All 256 gates run two-entry lists of 1 ms from one base time, half of them closed in admin state and open at the start of their cycle, the other half the reverse. The time is set 37 s forward and then 37 s back, 20 us into a cycle, so the second base lies ahead of the new time. Frames of every eighth gate end in the admin interval before the earliest placement and again after the latest, and every gate's swap time is read back with ``RESYNC`` clear after the bound.
      - stream gates after a time change; S2
+
+The five per-stream bound tests (``top_frer_family_copy``, ``top_frer_individual_counters``, ``top_stream_command_bounds``, ``top_min_stream_stash`` and ``top_stream_gate_time_change``) also pass under Verilator, run on the builds of ``make coverage`` with ``make test TESTS=... SIM=verilator COVERAGE=1 TEST_BUILD=build/coverage``, in 47,526, 27,673, 111,338, 211,816 and 89,694 cycles. The figures stated above for the family copies, the table commands and the stash churn came out the same under both simulators.
 
 .. list-table:: Review cases
    :header-rows: 1
@@ -503,7 +519,7 @@ Counters 6 and 7 of the filter family and 1 to 7 of the generator family are com
 Formal proofs
 =============
 
-``make formal`` runs one SymbiYosys job a property group, on the module that holds the property, with the environment stated as assumptions in a wrapper under ``dv/formal``. Every property is an immediate assertion over the design's signals and the wrapper's registers, and every job proves it for all reachable states except the bounded ``frer_recovery`` jobs. A job passes only on a proof, and a counterexample, an error, an undecided result or its time limit (``FORMAL_TIME_LIMIT``, 900 s) fails it. The times below are from one ``make -j1 formal`` run on a shared machine, which took 17 minutes for the whole target. ``ingress_arb-ports8`` is the only job over 5 minutes.
+``make formal`` runs one SymbiYosys job a property group, on the module that holds the property, with the environment stated as assumptions in a wrapper under ``dv/formal``. Every property is an immediate assertion over the design's signals and the wrapper's registers, and every job proves it for all reachable states, with no bound. A job passes only on a proof, and a counterexample, an error, an undecided result or its time limit (``FORMAL_TIME_LIMIT``, 900 s) fails it. An induction job proves its property together with the strengthening assertions of its wrapper, which are properties of the design as well, and its depth is the length of the induction step. The times below are from one ``make -j1 formal`` run on a shared machine, which took 17 minutes for the whole target, and the times of the ``egress_*``, ``meter_update-forward`` and ``frer_recovery`` jobs from runs of ``make formal-JOB``, three at a time, on the same machine under a load of about 30. ``ingress_arb-ports8`` is the only job over 5 minutes, and ``egress_queue-desc8`` the next longest.
 
 .. list-table::
    :header-rows: 1
@@ -546,24 +562,52 @@ Formal proofs
      - 171 s
    * - ``frer_recovery-hist2``, ``frer_recovery-hist4``
      - ``nt_frer_recovery`` with histories of 2 and 4, sequence numbers of 3 and 4 bits, two functions and no latent error test
-     - a sequence number of a watched function passes at most once from its pass until a pass at least a history length ahead of it, or a write of the function
+     - a sequence number of a watched function passes at most once from its pass until a pass at least a history length ahead of it, or a write of the function; a slot on the watched function starts from its stored state with every earlier decision written
      - reset in the first cycle; the default configuration of sequence recovery (vector algorithm, no reset timer); time held at zero; no slot until the table is cleared; any slots, functions, numbers and commit enables after that
-     - ``abc bmc3``, bounded, 20 cycles from reset
-     - 13 s, 110 s
+     - induction with ``smtbmc bitwuzla``, depth 8
+     - 15 s, 23 s
    * - ``meter_update-narrow``, ``meter_update-medium``
      - ``nt_meter_terms`` and ``nt_meter_mark`` with rates of 3 and 6 bits, bursts of 3 and 6 bits, 2 and 4 fraction bits, elapsed times of 4 and 6 bits and frame lengths of 5 and 7 bits
      - the new committed and excess levels within ``CBS`` and ``EBS``
      - the old levels within ``CBS`` and ``EBS``; every refill half over its whole width, which covers every rate and elapsed time; every frame length, coupling, colour mode and consume
      - ``abc pdr``, one step
      - 3 s, 26 s
+   * - ``meter_update-forward``
+     - ``nt_meter`` whole with 2 meters, bursts of 3 bits, 30 fraction bits, rates of 31 bits (up to 2 bytes a cycle), elapsed times of 4 bits, stamps of 6 bits and frame lengths of 5 bits
+     - a frame, refresh or read position in the loop starts from the latest state and configuration of its meter, which is the RAM entry, or the state written in the cycle before when that write hits the same meter; both levels within ``CBS`` and ``EBS`` in the loop, in every RAM write and in every RAM entry once cleared
+     - reset in the first cycle; the register bus idle; any frames, early indices, records, commands and maintenance slots in every cycle
+     - induction with ``smtbmc bitwuzla``, depth 8
+     - 54 s
+   * - ``egress_queue-desc8``, ``egress_queue-desc4``
+     - ``nt_egress_queue`` with 8 and 4 descriptors, 2 classes and two readers, the outputs of its free list cut
+     - a marked frame, any one of the enqueues, is taken by the pop of its class that follows the pops of every frame of its class ahead of it, so a frame handed back keeps its place ahead of every later frame of its class; no other pop returns its mark; ``class_queued`` follows the count of enqueues and returns less pops; an index is freed only when held and only once its frame started or was discarded
+     - reset in the first cycle; a read only of a ready class and never while a return waits; an enqueue only with ``alloc_ok``; ``pop_commit`` and ``pop_discard`` free; a reader holds at most two frames that have not started, takes a discard only while it holds none, takes a frame of a class only while the other reader holds none of that class, starts its oldest or hands back all of them, never both in one cycle, and starts a frame only when the descriptor of its last start can leave (``start_release_room``); the free list hands out only indices not held
+     - induction with ``smtbmc bitwuzla``, depth 3
+     - 347 s, 50 s
+   * - ``egress_desc_free-desc8``, ``egress_desc_free-desc4``
+     - ``nt_egress_desc_free`` with 8 and 4 descriptors
+     - an index handed out is not held, the free count equals the descriptors less those held, and four free descriptors always give one (``desc_avail`` implies ``alloc_ok``)
+     - reset in the first cycle; a free names an index that the queue holds; any requests
+     - induction with ``smtbmc bitwuzla``, depth 3
+     - 48 s, 7 s
+   * - ``egress_read_count-cells4``
+     - ``nt_egress_read_count`` with 4 cells a bank
+     - a watched cell is freed exactly by the read that serves its last copy, with that read's response two cycles later, and at no other time
+     - reset in the first cycle; no read before the clear ends; for the watched cell, fixed after reset, every read serves at least one copy, ``copies`` stays the same through the cell's use, the copies served never pass ``copies``, and the next use begins after the free; reads of the other cells free in every field
+     - ``abc pdr``
+     - 107 s
 
 The arbiter's 8-bit cycle counter is cut to a free value in every cycle of the ``ingress_arb`` jobs. That covers every count it can reach, and the pick depends on nothing else held in the arbiter, so the proof covers one cycle of its logic for all inputs. Without the cut, ``abc pdr`` took 191 s on the four-port build and had not finished the eight-port build after 9 minutes. A planted fault (aging at an age above ``ARB_AGE_LIMIT`` in place of at it) fails ``ingress_arb-ports4``, and a round robin that passes over the requester after each winner fails ``buf_arb-ports8``. Both faults were applied to copies.
 
-The ``buf_free``, ``frer_recovery`` and ``meter_update`` jobs take sizes and widths that are package constants in the design (``TOTAL_CELLS``, ``FRER_COUNT``, ``FRER_W``, ``SEQ_NUM_W``, ``HIST_LEN_W``, ``LEN_W`` and the meter widths). Each job edits its own copy of the package before reading it, and the design files are read unchanged. Four cells a bank keep every part of the free list in use: the never-used counter, the RAM FIFO, the read in flight and the four ready entries. The recovery jobs are bounded: they check every run of 20 cycles from reset. The table is cleared and the first decision is made within 8 cycles, so a run holds up to 12 decisions, which reach the wrap of the 3-bit sequence number of ``frer_recovery-hist2`` (8 numbers) but not that of the 4-bit number of ``frer_recovery-hist4``. ``abc pdr`` ran 5 minutes on each without an answer. The recovery property is checked by a watched function and number, both free after reset. The watched number is held from its pass until a pass of a number a history length or more ahead of it, or until a write of the function, and the first pass after a write may take any number. The meter jobs leave the refill halves free over their whole width, so every product of a rate and an elapsed time is among their values. At the design's widths (51-bit terms) induction with ``smtbmc bitwuzla`` did not decide the meter property in 10 minutes, and ``abc pdr`` met solver time-outs in its first minute and was stopped.
+The ``buf_free``, ``frer_recovery``, ``meter_update`` and ``egress_*`` jobs take sizes and widths that are package constants in the design (``TOTAL_CELLS``, ``FRER_COUNT``, ``FRER_W``, ``SEQ_NUM_W``, ``HIST_LEN_W``, ``LEN_W``, ``DESC_PER_PORT``, ``DESC_W``, ``NUM_CLASSES``, ``CLASS_W`` and the meter widths). Each job edits its own copy of the package before reading it, and the design files are read unchanged. Four cells a bank keep every part of the free list in use: the never-used counter, the RAM FIFO, the read in flight and the four ready entries. The recovery property is checked by a watched function and number, both free after reset. The watched number is held from its pass until a pass of a number a history length or more ahead of it, or until a write of the function, and the first pass after a write may take any number. Those proofs hold in every reachable state, so they cover the wrap of the 3-bit and 4-bit sequence numbers. The meter jobs leave the refill halves free over their whole width, so every product of a rate and an elapsed time is among their values. At the design's widths (51-bit terms) induction with ``smtbmc bitwuzla`` did not decide the meter property in 10 minutes, and ``abc pdr`` met solver time-outs in its first minute and was stopped. ``meter_update-forward`` needs levels of at least 33 bits, because the table read answer takes bits 31 to 0 of a level and the bits above, so its fractions are 30 bits wide. Its rates and elapsed times stay narrow, which keeps the multipliers small.
 
-Each of these jobs fails on a deliberate test bug applied to a copy of the design file: ``buf_free-cells4`` on a FIFO read pointer that stays on the last entry (a cell handed out twice, step 11) and on a never-used counter that runs one cell past the bank, ``frer_recovery-hist2`` on a decision that ignores the state written one cycle earlier (a duplicate passed back to back), and ``meter_update-narrow`` on a committed refill without its clamp at ``CBS``.
+The induction jobs rest on strengthening assertions in their wrappers. For the recovery jobs these state that the watched function's stored state holds ``TakeAny`` exactly while the wrapper's first-pass flag is set, that a held number is less than a history length behind the stored ``RecovSeqNum`` with its history bit set, that the function's configuration entry is the default, and that a slot on the function starts from its stored state (the forwarding of the four decisions still on their way to the RAM). For the meter job they bound every RAM entry once cleared. For the descriptor free list they state that every index is either held or in exactly one part of the list (the never-used range, the RAM FIFO, the RAM read in flight or a stash entry), that the write pointer leads the read pointer by the FIFO count, that the stash and the read in flight hold at most two indices together, and that the FIFO holds an index only while the stash or the read in flight holds one. For the queue job the wrapper keeps, beside the queue, the owner, class and place of every descriptor and the frames each reader holds: a held index is in its class, with a reader, waiting to leave after its start or being freed, and in only one of them; a class's head is at place 0 and its tail at its count less one; every link of a listed descriptor that is not its class's tail names the descriptor at the next place; the newest frame of a class that a reader holds links to its class's head, or is its class's tail with the tail kept live; a read in flight names its class's head; and the kept-aside link of an enqueue in the cycle of a read of a one-frame class is the head's link entry.
 
-In simulation, ``nt_buf_free_check`` asserts that no cell is handed out twice or freed while free (``cell_allocated_once``, ``cell_freed_once``), ``nt_frer_check`` asserts the decision rules that the recovery job proves over a history (``a_vector_once``, ``a_passed_is_seen``, ``a_back_to_back_once``), ``nt_meter_check`` asserts the bucket bounds on every state written and every state in the loop (``committed_in_burst``, ``excess_in_burst``), and ``nt_egress_queue_check`` asserts the order of each class (``pop_in_enqueue_order``).
+The queue and its free list are proved apart. The queue job cuts the free list's outputs and assumes that an index handed out is not held, which the ``egress_desc_free`` jobs prove on the condition that only held indices are freed, which the queue job proves in turn. An index handed out in a cycle depends only on frees in earlier cycles, and a free is a register, so each proof rests only on the other's property in earlier cycles and the two together cover the queue with its list. An earlier wrapper that carried each frame's class and place in its length, with no strengthening, ran 5 minutes under ``abc pdr`` without an answer at 4 and at 8 descriptors. ``abc pdr`` proved the free list with 4 descriptors in 17 s in one run and in 724 s in another under a heavier load, and ran 800 s without an answer with 8, so its jobs use induction instead.
+
+Each of these jobs fails on a deliberate test bug applied to a copy of the design file: ``buf_free-cells4`` on a FIFO read pointer that stays on the last entry (a cell handed out twice, step 11) and on a never-used counter that runs one cell past the bank, ``frer_recovery-hist2`` on a decision that ignores the state written one cycle earlier, ``meter_update-narrow`` on a committed refill without its clamp at ``CBS``, ``meter_update-forward`` on a loop that takes the state read from the RAM in place of the state written one cycle earlier, ``egress_queue-desc4`` on a new head taken from the link read when it should be the kept-aside link and on a return that makes the newer of two frames of one class its head, ``egress_desc_free-desc4`` on a stash pop that moves the incoming index to the front in place of the second entry, and ``egress_read_count-cells4`` on a count update without its forwarding register. The recovery, meter forwarding, queue and free list bugs fail their jobs in the induction step. Run as bounded checks from reset on the same copies, the recovery bug breaks the slot's starting state at step 10, the meter bug the loop's starting state at step 14, the two queue bugs the head's place at steps 5 and 8, and the free list bug hands out a held index at step 7. The read count bug gives a counterexample at step 9 in the proof job itself.
+
+In simulation, ``nt_buf_free_check`` asserts that no cell is handed out twice or freed while free (``cell_allocated_once``, ``cell_freed_once``), ``nt_frer_check`` asserts the decision rules that the recovery job proves over a history (``a_vector_once``, ``a_passed_is_seen``, ``a_back_to_back_once``) and that a slot starts from its function's latest state (``a_slot_on_latest``), ``nt_meter_check`` asserts the bucket bounds on every state written and every state in the loop (``committed_in_burst``, ``excess_in_burst``) and that the loop starts from its meter's latest state and configuration (``loop_state_is_latest``, ``loop_cfg_is_latest``), ``nt_egress_queue_check`` asserts the order of each class (``pop_in_enqueue_order``, and ``returned_last_popped`` for frames handed back), that no descriptor is freed while in its class (``released_out_of_class``), the free count (``free_count_exact``) and a descriptor whenever four are free (``four_free_give_one``), and ``nt_egress_count_check`` asserts that a cell is freed exactly by the read that serves its last copy (``freed_by_last_copy``).
 
 The ``buf_arb`` jobs cover the round robins of the free lists. The ``buf_line`` jobs prove the buffer's cell write bound and queue depth whole, for one bank of one line, which covers the others as the buffer unit document explains. A write bound one cycle shorter fails on both builds, as does a queue one cell shallower. The request queue depth follows from the pick properties of the ``ingress_arb`` jobs, the arrival rule of the ports and the count of the ingress unit document (section Request queue), which give a pick bound of 26 cycles (eight ports) and 16 cycles (four ports), and from the ``ingress_depth`` jobs, which take that bound and the spans of a preemptable channel as assumptions. The arrival rule and the count are argued by hand, not by a tool. A pick bound one cycle longer fails both ``ingress_depth`` jobs, applied to a copy of the job file. A proof of the queues and the arbiter together was tried before the arrival rule was known and did not finish (pdr ran 15 minutes on the four-port build without an answer), and it has been removed. ``nt_buf_check`` asserts the arrival rules of the ``buf_line`` jobs and ``nt_buf_line_check`` their properties in every simulation. Of the pick properties only the one-hot pick, the valid pick and the pick in every cycle with a request are asserted in simulation (``nt_classify_arb_check``), and ``nt_ingress_arrival_check`` asserts the arrival rule for three and four requests of a port, and the spans of each channel, in the top-level tests.
 
@@ -607,52 +651,105 @@ Three checks are made on every frame the transparent clock tests see on the line
 Coverage
 ========
 
-``make coverage`` runs every registered test under Verilator with line coverage (``--coverage-line``, which also counts the arms of every branch) and cover point coverage (``--coverage-user``), each test writing its own data file, merges the files and reports the lines and branches of the design (``rtl/``, without the bound checkers) in total and by unit. It fails when either total is below the requirement's 90%. The counts are Verilator's, as lcov summarizes them. Time limits are three times those of ``make test``, because the instrumented builds run slower.
+``make coverage`` runs every registered test under Verilator with line coverage (``--coverage-line``, which also places a point on every arm of a branch) and cover point coverage (``--coverage-user``), each test writing its own data file, merges the files and reports the lines and branches of the design (``rtl/``, without the bound checkers) in total and by unit. It fails when either total is below the requirement's 90%. Time limits are three times those of ``make test``, because the instrumented builds run slower.
 
-A line or branch is counted once for its place in the source, and it is hit when any instance in any test hits it. Verilator keys each point by file, line, column, kind and arm, and also by the instance path and by the module name, which carries the parameter set (``nt_mac_rx`` and ``nt_mac_rx__Pz1``). ``dv/scripts/coverage_report`` removes these last two from the key before the files are merged, so the copies of one point in every build and instance add up to one count. Points of different places are never joined, so a branch that no copy takes stays missed. Without this step the write of the lcov file would list every copy of a point as a branch of its own line, and a line instrumented in several copies would count as several branches.
+The line figure is Verilator's own conversion of the merged points to lcov, in which a line is hit when every point that covers it is hit. The branch figure counts the arms that Verilator instruments: both arms of every if, the implicit else included, every arm of an else-if chain, every case item and both arms of a conditional operator. lcov sums both figures. Verilator's conversion is not used for branches, because it lists as branches every point of a line that holds more than one, so a statement block that shares a line with an arm counts as a branch, and a long arm counts again on every line of its body that holds another point.
 
-Code that has no gates in the netlist is left out through ``dv/coverage_exclusions.txt``, which names the file, the function and the reason. The report lists every exclusion and the number of lines and branches it removes, and it fails when a named function is not found or when any excluded point was hit. Two functions are excluded, both run only at elaboration to give a constant: the XOR matrix of the MAC's CRC (``build_matrix`` in ``nt_crc32``) and the hash columns of the stream table (``crc_columns`` in ``nt_stream_id_pkg``).
+A line or branch is counted once for its place in the source, and it is hit when any instance in any test hits it. Verilator keys each point by file, line, column, kind and arm, and also by the instance path and by the module name, which carries the parameter set (``nt_mac_rx`` and ``nt_mac_rx__Pz1``). ``dv/scripts/coverage_report`` removes these last two from the key before the files are merged, so the copies of one point in every build and instance add up to one count. Points of different places are never joined, so a branch that no copy takes stays missed. Without this step every copy of a point would count as a point of its own.
 
-The unit tests of the three units lowest in branches were run on their own on this version, each set with ``make coverage TESTS="..."``. The figures below are of the unit alone (``rtl/mac``, ``rtl/filter``, ``rtl/streamid``), counted by the present report with its exclusions. The stream filters and gates are also run by the classification and meter tests, which these sets leave out.
+Code that has no gates in the netlist is left out through ``dv/coverage_exclusions.txt``, which names the file, the function and the reason. The report lists every exclusion and the number of lines and branches it removes, and it fails when a named function is not found or when any excluded point was hit. Three functions are excluded, all run only at elaboration to give a constant: the XOR matrix of the MAC's CRC (``build_matrix`` in ``nt_crc32``), the hash columns of the stream table (``crc_columns`` in ``nt_stream_id_pkg``) and the mask of present ports of buffer admission (``present_ports`` in ``nt_buf_admit``).
+
+Verilator 5.052 never counts an arm whose first statement is a ``return``, as a small module with a case of returns in a function shows, so such an arm reads 0 in every test. Seven arms of the design are written so (``reduce_step`` in ``nt_gate_start``, ``charged`` in ``nt_sched_cbs`` and ``family_rows`` in ``nt_stats_family_regs``), and they are counted as missed.
+
+The whole ``make coverage``, run by ``.ci/run`` on this version before its last changes, reached 99.7% of the lines (6,630 of 6,647) and 99.4% of the branches (2,708 of 2,725) over the 110 tests with coverage data and hit all 60 cover points. The remark tests did not build under Verilator in that run, because their testbench left the editor's new input unconnected, and were fixed after it. An earlier count, with the present report and exclusions, was made over the data of 98 tests, as ``make coverage TESTS="..."`` with these names gives it: the unit tests ``buffer``, ``buffer4``, ``buffer_stripe``, ``classify``, ``classify_min``, ``egress``, ``egress_4p``, ``egress_seed21``, ``egress_strip_4p``, ``fifo``, ``frer``, ``frer_min``, ``host``, ``ingress``, ``ingress_min``, ``mac_mm``, ``mac_port``, ``meter``, ``meter_max``, ``meter_min``, ``parser``, ``regs``, ``regs_p4``, ``remark``, ``remark_p4``, ``sched``, ``sched_gcl16``, ``sched_gcl256``, ``stats_family``, ``stats_family_p4``, ``stream_gate``, ``stream_gate_min``, ``stream_id``, ``stream_id_max``, ``stream_id_min``, ``tc_patch``, ``time_base`` and ``ts_offset``, and the top-level tests ``top_arbitration``, ``top_bank_admission``, ``top_egress_reset``, ``top_express_busy_banks``, ``top_forwarding``, ``top_frer``, ``top_frer_family_copy``, ``top_frer_individual_counters``, ``top_host``, ``top_latency``, ``top_line_rate``, ``top_line_rate_rtag``, ``top_link_fault``, ``top_meter``, ``top_meter_rate``, ``top_min_regression``, ``top_min_stream``, ``top_mm_link``, ``top_mm_min_fragment``, ``top_mm_preempt_delay``, ``top_mm_rx_errors``, ``top_mm_tx_fault``, ``top_mm_verify``, ``top_mm_verify_timeout``, ``top_no_buffer``, ``top_priority``, ``top_random_init``, ``top_reassembly_drops``, ``top_reset``, ``top_runt_storm``, ``top_rx_errors``, ``top_sched_cbs``, ``top_sched_gates``, ``top_sched_gcl_readback``, ``top_sched_hold``, ``top_sched_overrun``, ``top_sched_permit``, ``top_sched_priority``, ``top_sched_r1``, ``top_sched_s3``, ``top_sched_time_jump``, ``top_sched_time_swap``, ``top_stats``, ``top_stream_command_bounds``, ``top_stream_filter``, ``top_stream_gate``, ``top_stream_gate_all``, ``top_stream_gate_time_change``, ``top_stream_id``, ``top_stream_reset``, ``top_stream_table``, ``top_stream_verilator``, ``top_tc``, ``top_tc_preempt``, ``top_tc_rtag``, ``top_tc_s4``, ``top_tc_udp``, ``top_tc_verilator``, ``top_verilator_smoke`` and ``top_vlan``. The other 10 registered tests are not in it. A test can only add hits, so the figures are a lower bound of the whole target's.
 
 .. list-table::
    :header-rows: 1
 
-   * - Tests
-     - Unit
+   * - Unit
      - Lines
      - Branches
-   * - ``mac_port mac_mm ts_offset``
-     - ``mac``
-     - 100.0% (843 of 843)
-     - 100.0% (286 of 286)
-   * - ``stream_gate stream_gate_min``
-     - ``filter``
-     - 98.9% (640 of 647)
-     - 98.8% (239 of 242)
-   * - ``stream_id stream_id_min``
-     - ``streamid``
+   * - ``buf``
+     - 100.0% (416 of 416)
+     - 99.4% (176 of 177)
+   * - ``chan``
+     - 100.0% (306 of 306)
+     - 100.0% (117 of 117)
+   * - ``common``
+     - 100.0% (42 of 42)
+     - 100.0% (20 of 20)
+   * - ``egress``
+     - 99.5% (1,202 of 1,208)
+     - 99.1% (556 of 561)
+   * - ``filter``
+     - 99.5% (644 of 647)
+     - 98.6% (277 of 281)
+   * - ``frer``
+     - 100.0% (435 of 435)
+     - 100.0% (155 of 155)
+   * - ``host``
+     - 99.4% (153 of 154)
+     - 98.5% (64 of 65)
+   * - ``mac``
+     - 100.0% (851 of 851)
+     - 100.0% (354 of 354)
+   * - ``macro``
+     - 100.0% (6 of 6)
+     - 100.0% (4 of 4)
+   * - ``meter``
+     - 100.0% (260 of 260)
+     - 100.0% (90 of 90)
+   * - ``pipe``
+     - 100.0% (608 of 608)
+     - 100.0% (189 of 189)
+   * - ``regs``
+     - 99.3% (595 of 599)
+     - 98.7% (298 of 302)
+   * - ``streamid``
      - 100.0% (650 of 650)
-     - 99.5% (209 of 210)
+     - 99.6% (232 of 233)
+   * - ``tc``
+     - 100.0% (116 of 116)
+     - 100.0% (57 of 57)
+   * - ``time``
+     - 100.0% (50 of 50)
+     - 100.0% (18 of 18)
+   * - ``top``
+     - 100.0% (16 of 16)
+     - 100.0% (4 of 4)
+   * - total
+     - 99.8% (6,350 of 6,364)
+     - 99.4% (2,611 of 2,627)
 
-The one stream identification branch left is the wait of the table engine for a free read port after the hash of a command (``nt_stream_id_engine``). A command starts in a maintenance slot, whose read port is free two cycles later, exactly when the engine asks for it, so the wait is never taken.
-
-One full run was made, on the design before this version's bank write slots, bank admission limit, three-entry request queue, management port slice, egress reader ranks and receive rule for a disabled preemption, so the figures below are of that design. It took about two hours on a shared machine. Four unit tests failed there and left no data (``buffer`` on a checker of the cell writer that the write slots have since replaced, ``egress_4p`` on its drain check that has since been fixed, and the two known failures of that design, ``egress`` and ``buffer_stripe``), so their units are counted from the other tests.
+The 16 arms that this count leaves untaken are listed below.
 
 .. list-table::
    :header-rows: 1
 
-   * - Figure
-     - Lines
-     - Branches
-   * - ``make coverage``, total of the design
-     - 99.0% (5,900 of 5,957)
-     - 88.1% (48,182 of 54,672)
-   * - lowest units
-     - ``egress`` 98.3%, ``mac`` 98.4%
-     - ``mac`` 75.8%, ``filter`` 83.4%, ``streamid`` 84.7%
-
-These figures were counted before points were merged by their place in the source, with every copy of a point counted on its own, so they understate the branches. No full run has been made on the current design or with the present merge, and neither is part of CI yet.
+   * - Place
+     - Arms
+     - Reason
+   * - ``nt_gate_start`` (``reduce_step``), ``nt_sched_cbs`` (``charged``), ``nt_stats_family_regs`` (``family_rows``)
+     - 7
+     - arms that begin with a ``return``, which Verilator does not count
+   * - ``nt_gate_cmd``, ``nt_gate_engine``, ``nt_gate_search``, ``nt_regs``
+     - 4
+     - the default arm of a state machine whose every encoding is a named state
+   * - ``nt_host_port``
+     - 1
+     - the default arm of the receive counter case, since the host port's receive path marks a frame only good, runt or oversize
+   * - ``nt_buf_free``
+     - 1
+     - the return wait counter held at its largest value, which the grant of a return within ``RETURN_WAIT_BOUND`` cycles keeps it from reaching
+   * - ``nt_sched_regs``
+     - 1
+     - a write of ``GATE_STATUS`` whose byte 1 strobe or ``ERROR`` bit is clear
+   * - ``nt_gate_search``
+     - 1
+     - a search whose result falls exactly on a cycle start after the base, which no stream gate test has placed
+   * - ``nt_stream_id_engine``
+     - 1
+     - the table engine's wait for a free read port after a hash, which a command started in a maintenance slot never meets
 
 Cover points
 ------------
@@ -699,10 +796,10 @@ Covergroups are not used. Verilator runs them under ``--coverage-user``, but in 
      - ``top_tc``
    * - ``cover_tags_s``
      - a request with an S-tag alone, no R-TAG
-     - none (see the known issues)
+     - ``top_vlan_stag``
    * - ``cover_tags_s_rtag``
      - a request with an S-tag alone and an R-TAG
-     - none (see the known issues)
+     - ``top_vlan_stag``
    * - ``cover_tags_s_c``
      - an S- and C-tagged request, no R-TAG
      - ``top_tc``
@@ -774,10 +871,10 @@ Covergroups are not used. Verilator runs them under ``--coverage-user``, but in 
      - ``top_frer``
    * - ``cover_frer_wrap``
      - a frame with sequence number 0 right after 65,535 at one recovery function
-     - none (see the known issues)
+     - ``top_frer_wrap``
    * - ``cover_frer_wrap_lost_reset``
      - a reset timeout after such a wrap and a lost count
-     - none (see the known issues)
+     - ``top_frer_wrap``
    * - ``cover_mm_fragment_rx``
      - an increment of ``MM_FRAG_RX``
      - ``top_mm_preempt_delay``
@@ -822,7 +919,7 @@ Covergroups are not used. Verilator runs them under ``--coverage-user``, but in 
      - ``top_tc``
    * - ``cover_gate_change_at_frame_end``
      - a port's gate states change in the cycle its MAC takes a frame's last beat
-     - none (see the known issues)
+     - ``top_sched_gate_frame_end``
    * - ``cover_gate_swap_mid_frame``
      - a port's gate list swaps while a frame is being sent
      - ``top_sched_gates``, ``top_sched_hold``
@@ -848,7 +945,7 @@ Covergroups are not used. Verilator runs them under ``--coverage-user``, but in 
      - hold released
      - ``top_sched_hold``
 
-The tests named are those whose traffic made the case in the runs below. ``make coverage`` has not been run whole with the cover points. They were counted on 22 top-level tests of the default build (``top_line_rate``, ``top_rx_errors``, ``top_vlan``, ``top_link_fault``, ``top_stats``, ``top_tc``, ``top_tc_rtag``, ``top_tc_preempt``, ``top_stream_id``, ``top_stream_gate_all``, ``top_stream_reset``, ``top_meter``, ``top_frer``, ``top_mm_preempt_delay``, ``top_mm_min_fragment``, ``top_mm_rx_errors`` and the ``top_sched_gates``, ``top_sched_cbs``, ``top_sched_priority``, ``top_sched_hold``, ``top_sched_r1`` and ``top_sched_s3`` tests) in two runs of ``make coverage TESTS=...``, every test passing, and ``dv/scripts/cover_points`` over the merged data found 55 of the 60 points hit. The five points marked none are made by no registered test and are listed in the known issues. The unit tests bind none of the cover modules.
+The tests named are those whose traffic made the case in the runs below. The whole ``make coverage`` in CI hit all 60 points. They were counted on 22 top-level tests of the default build (``top_line_rate``, ``top_rx_errors``, ``top_vlan``, ``top_link_fault``, ``top_stats``, ``top_tc``, ``top_tc_rtag``, ``top_tc_preempt``, ``top_stream_id``, ``top_stream_gate_all``, ``top_stream_reset``, ``top_meter``, ``top_frer``, ``top_mm_preempt_delay``, ``top_mm_min_fragment``, ``top_mm_rx_errors`` and the ``top_sched_gates``, ``top_sched_cbs``, ``top_sched_priority``, ``top_sched_hold``, ``top_sched_r1`` and ``top_sched_s3`` tests) in two runs of ``make coverage TESTS=...``, every test passing, and ``dv/scripts/cover_points`` over the merged data found 55 of the 60 points hit. The five points left were then made by the three tests written for them, in one run of ``make coverage TESTS="top_vlan_stag top_frer_wrap top_sched_gate_frame_end"`` with every test passing: ``cover_tags_s`` and ``cover_tags_s_rtag`` 12 times each by ``top_vlan_stag``, ``cover_gate_change_at_frame_end`` 11 times by ``top_sched_gate_frame_end``, and ``cover_frer_wrap`` twice and ``cover_frer_wrap_lost_reset`` three times by ``top_frer_wrap``. ``top_vlan`` makes no S-tag point of its own, because its S-tagged frame carries a C-tag behind the S-tag and counts as ``cover_tags_s_c``, and ``top_frer`` makes no wrap, because the number it loses on both paths is 0. The unit tests bind none of the cover modules.
 
 Running
 =======

@@ -29,13 +29,19 @@ Nocera-TSN is an eight-port 25GbE time-sensitive bridge for 5G fronthaul, delive
 
 doc/known_issues.rst lists every known weakness.
 
+## Release 1.0
+
+Release 1.0 holds every feature above in RTL, each with its unit tests and with top-level tests against the reference model, in the default build (eight ports), the minimum build (four ports) and the maximum build. The CI command of section Build and test checks the release on every run: lint and synthesis lint of the three builds, 42 unit tests and 72 top-level tests under the default simulator, the same tests under Verilator with line, branch and cover point coverage, 21 proof jobs of the invariants and the bounds, and 71 mutant rows. Synthesis (`make synth`), the layout of each unit (`make pnr`, `make pnr-eq`), the netlist checks (`make netlist-test`, `make netlist-xstart`), the protocol models (`make model`) and the equivalence proofs of surviving mutants (`make mutant-proofs`) run outside CI, because they take hours or need the layout flow, and their last figures are in the sections below.
+
+Two targets are not met in this release, and doc/known_issues.rst gives each with its best figure: the layout of the stream filters and gates, the buffer and the egress block, and the time of the CI command on a two-core machine. The clock is met by the synthesis estimate with less than 100 ps to spare on six paths. The other entries of that list are limits of the design or of its verification, each with its reason.
+
 ## Measured results
 
 | Target | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
 | Line rate, 64 to 2,000 bytes, all eight ports | no loss, no underrun, gaps of 12 bytes on average | no loss, no underrun; 1,777 gaps averaging 11.93 bytes, none outside 9 to 15 | `make test-top_line_rate` |
 | Line rate, random mix | as above | no loss, no underrun; 1,114 gaps averaging 11.98 bytes | `make test-top_line_rate` |
-| Line rate with the R-TAG stripped from every frame, all eight ports, 64, 65, 127 and 1,500 bytes, with and without a popped C-tag, and a random mix | no loss, no underrun, gaps of 12 bytes on average, none outside 9 to 15 | no loss, no underrun; 3,640 gaps averaging 11.97 bytes, none outside 9 to 15 | `make test-top_line_rate_rtag` |
+| Line rate with the R-TAG stripped from every frame, all eight ports, 64, 65, 127 and 1,500 bytes, with and without a popped C-tag, and a random mix | no loss, no underrun, gaps of 12 bytes on average, none outside 9 to 15 | no loss, no underrun; 3,640 gaps averaging 11.97 bytes, none outside 9 to 15; four-port build 1,820 gaps averaging 11.98 bytes, none outside 9 to 15 | `make test-top_line_rate_rtag`, `make test-top_min_line_rate_rtag` |
 | Express 64-byte latency, idle egress | at most 48 cycles from the last byte in | 34 cycles alone, 34 to 41 with eight frames ending in one cycle | `make test-top_latency` |
 | Express 64-byte latency to an idle port, seven other egress ports starting long frames on one bank (design review E1) | at most 48 cycles from the last byte | worst 41 cycles over 128 trials, every frame 12 cycles from enqueue to start | `make test-top_express_busy_banks` |
 | One-step correction fields, every event message over Ethernet, IPv4 and IPv6 with 0 to 2 tags, rate trim, time set and adjusted while frames wait | equal to the model, decoded by tshark | every corrected frame equal to the model byte for byte, every UDP checksum valid by tshark and by an independent sum, every correction read back by tshark | `make test-top_tc`, `make test-top_tc_udp`, `make test-top_tc_preempt` |
@@ -44,6 +50,7 @@ doc/known_issues.rst lists every known weakness.
 | Preemption delay of an express frame, `ADD_FRAG_SIZE` 0, top level | at most 160 byte times (20 cycles) | worst 13 cycles over every offset against a 127-byte and a 1,000-byte preemptable frame | `make test-top_mm_preempt_delay` |
 | Express 64-byte latency behind a preemptable frame on its egress port | at most 48 cycles plus the preemption delay of 160 byte times (68 cycles) from the last byte in | worst 49 cycles over every offset against a 127-byte and a 1,000-byte preemptable frame | `make test-top_mm_preempt_delay` |
 | Express 64-byte latency with a preemptable frame cut around it on its ingress port, idle egress | at most 48 cycles from the last byte in | worst 34 cycles over every fragment boundary of a 400-byte frame | `make test-top_mm_preempt_delay` |
+| Frames of an open class behind a frame held at its start permit, same MAC (design review S3 and D4) | start within 24 cycles of the later of the frame ahead's end and the held frame's permit failure | 2 to 9 cycles over two rounds behind express traffic and eight rounds with every class express; the held frame starts 11 cycles after its class reopens | `make test-top_sched_permit` |
 | Maximum build line-rate burst | gaps of 9 to 15 bytes | 291 gaps, none outside 9 to 15 | `make test-top_max_regression` |
 | Flow meter rates, unit test, 100 Mb/s, 1, 10 and 25 Gb/s, green and yellow | within 0.5% of CIR and EIR over 400,000 cycles | at most 0.00023% off | `make test-meter` |
 | Stream table fill with random keys, default build | at least 90% of 4,096 entries | 3,993 held (97.5%) at the first refused add, 16 in the stash | `make test-top_stream_table` |
@@ -59,11 +66,17 @@ doc/known_issues.rst lists every known weakness.
 | Wait of a cell for its bank write slot, push to write | a stated bound (16 cycles, 12 in the four-port build) | proved for every line under the receive arrival rules; longest measured 16 and 12 cycles | `make formal`, `make test-buffer`, `make test-buffer4` |
 | Long frames after short frames held by their first bank, all eight ports (design review R6) | no frame lost for lack of a cell | 824 of 920 long frames admitted and 96 refused by the bank limit as the model predicts, none counted in `DROP_NO_BUFFER` | `make test-top_bank_admission` |
 | Reassembly drops right after express frames on every port, host at full rate | every request picked within the stated bound (26 cycles) | longest pick wait 15 cycles, at most two requests in a channel queue | `make test-top_reassembly_drops` |
-| Clock at the slow corner, default build, layout estimate of synthesis | 2,560 ps (390.625 MHz) | 2,603 ps, missed by 43 ps on a gate list's install pass from the admin list RAM into a run RAM (listed in doc/known_issues.rst) | `make synth` |
+| Clock at the slow corner, default build, layout estimate of synthesis aimed at 96% of the period | 2,560 ps (390.625 MHz) | 2,495 ps, met with 65 ps to spare; six paths keep less than 100 ps, the least 42.9 ps (listed in doc/known_issues.rst, Clock margin at the slow corner) | `make synth` |
+| Line and branch coverage, every unit and top-level test under Verilator | at least 90% of the RTL's lines and of its branches | 99.7% of lines (6,630 of 6,647) and 99.4% of branches (2,708 of 2,725) over 110 tests | `make coverage` |
+| Cover points of the test plan | every point hit | 60 of 60 hit | `make coverage` |
+| Invariants: every cell freed exactly once, frames of a class in order, a sequence number passed at most once within the recovery history, no bucket above its burst | proved at small sizes, each also asserted in every simulation | 21 proof jobs pass, every one unbounded (induction or property-directed reachability); assumptions and what is not proved in doc/known_issues.rst | `make formal` |
+| Mutant table, 71 deliberate test bugs drawn by script | each killed, proved equivalent or waived, at most two waived | 68 killed, 1 proved equivalent, 2 waived | `make mutants` |
+
+The line rate, latency, preemption delay and start permit rows were measured under the default simulator on the design with the frame return at the start permit and the reader's request for its next frame in the cycle after its last read is granted, by `top_line_rate`, `top_line_rate_rtag`, `top_min_line_rate_rtag`, `top_latency`, `top_express_busy_banks`, `top_mm_preempt_delay` and `top_sched_permit`, and `top_sched_s3` passed on the same design.
 
 ## Layout
 
-The table gives the figures of `make pnr` (`make pnr-NAME` for one unit, by the names in syn/pnr/units.mk) and `make pnr-eq`. The default build has about 1.9 million cells, so it is laid out unit by unit. `make pnr` synthesizes each unit alone and has the OpenROAD flow scripts place and route it on the ASAP7 platform, timed at the slow (WC) and fast (BC) corners, from one configuration and one SDC (syn/pnr/config.mk with the unit table syn/pnr/units.mk, and syn/pnr/constraint.sdc). Each unit takes the smallest sizes its parameters allow, so that it runs in minutes on four cores: four ports, 1,024 streams, 256 meters, a recovery history of 2 and 16 gate list entries. Arrays over 4,096 bits become tiles of the PDK's 128-by-64 register file macro (one read and one write a cycle). Synthesis turns each interface port of a unit top into flat ports named `bus.signal`, so no wrapper is needed. The report script syn/pnr/report fails a unit with negative setup or hold slack at either corner, a router DRC violation or an unrouted net, and `make pnr-eq` proves each routed netlist equal to its RTL with the equivalence checker.
+The table gives the figures of `make pnr` (`make pnr-NAME` for one unit, by the names in syn/pnr/units.mk) and `make pnr-eq`. The default build has about 1.9 million cells, so it is laid out unit by unit. `make pnr` synthesizes each unit alone and has the OpenROAD flow scripts place and route it on the ASAP7 platform, timed at the slow (WC) and fast (BC) corners, from one configuration and one SDC (syn/pnr/config.mk with the unit table syn/pnr/units.mk, and syn/pnr/constraint.sdc). Each unit takes the smallest sizes its parameters allow, which are the least the bridge accepts, so that it runs in minutes to an hour on three or four cores: four ports, 1,024 streams, 256 meters, a recovery history of 2 and 16 gate list entries. The buffer also takes a pool of 4,096 cells (`POOL_CELLS` of `nt_buffer`, which the bridge leaves at 65,536), because its RAMs follow the pool and no other parameter reduces them. Arrays over 4,096 bits become tiles of the PDK's 128-by-64 register file macro (one read and one write a cycle). Synthesis turns each interface port of a unit top into flat ports named `bus.signal`, so no wrapper is needed. The report script syn/pnr/report fails a unit with negative setup or hold slack at either corner, a router DRC violation or an unrouted net, and `make pnr-eq` proves each routed netlist equal to its RTL with the equivalence checker.
 
 | Unit | Top and sizes | Cells | Macros | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | DRC | Unrouted | Equivalence | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -77,16 +90,18 @@ The table gives the figures of `make pnr` (`make pnr-NAME` for one unit, by the 
 | FRER | `nt_frer`, history 2 | 39,496 | 36 | 871.9 / 1,304.6 | 38.1 / 6.2 | 0 | 0 | equal | met |
 | Stream identification | `nt_stream_id`, 4 ports, 1,024 streams | 121,850 | 61 | 932.9 / 1,295.7 | 38.5 / 7.3 | 0 | 0 | stopped at 8 minutes, no answer | met |
 | MAC table | `nt_fdb` | 92,119 | 160 | 714.2 / 1,227.6 | 48.0 / 10.7 | 0 | 0 | equal | met |
-| Stream filters and gates | `nt_filter_gate`, 256 meters, 16 entries | 204,701 before layout | 294 | not run | | | | | not laid out |
-| Statistics | `nt_stats`, 4 ports, 256 meters | 50,435 before layout | 147 | not run | | | | | not laid out |
-| Buffer | `nt_buffer`, 4 ports | 248,802 before layout | 3,072 | not run | | | | | not laid out |
+| Statistics | `nt_stats`, 4 ports, 256 meters | 180,266 | 179 | 265.4 / 1,037.9 | 3.0 / 16.5 | 0 | 0 | equal | met |
+| Stream filters and gates | `nt_filter_gate`, 256 meters, 16 entries | 214,379 before layout | 302 | not run | | | | | not laid out |
+| Buffer | `nt_buffer`, 4 ports, pool of 4,096 cells | 328,422 | 192 | 314.2 / 1,071.8 | -529.6 / -244.5 | 0 | 0 | not run | hold missed |
 | Egress with the scheduler | `nt_egress`, 4 ports, 16 entries | 401,753 before layout | 1,072 | not run | | | | | not laid out |
 
-The register file macros are placed by syn/pnr/macros.tcl, which the flow sources as its macro placement script, with the halo kept at 2 µm. The macros stand in columns spread evenly over the core, each with its pin edge facing west, and every column sits at the east end of its slot, so the open core west of a column is a routing channel that only that column's pins reach. The channel is sized from the 210 pins of the edge and the 48 nm pitch of M5, plus the halo on both sides (14.1 µm), and the script stops the run when the core can't hold the columns. The pin edge is kept 0.080 µm past a multiple of 0.144 µm, where no M5 track runs through the pins. With the flow's own macro placer, which packs the macros 2 µm apart with pin edges facing each other, the VLAN table ended with 1,929 and 3,068 router DRC violations, FRER with 3,731 and stream identification with 5,375 when it was stopped, every one within 1 µm of a macro, and a hand placement in back-to-back pairs with 10 µm channels gave 4,722 on the VLAN table. The first run of the columns, without the track offset, routed the VLAN table clean, but FRER still had 4,147 after the router's third pass, 6 to 25 times as many at the columns whose pins an M5 track crossed as at the others, so that run was stopped and the offset added. Stream identification at 30 % utilization had a global route 17,069 tracks over capacity and 3,439 router faults after the third pass, almost all at the macros' pins, and was stopped; at 20 % (syn/pnr/units.mk) it routes clean. The equivalence check of the routed stream identification was stopped after 8 minutes without an answer, so that unit is not shown equal to its RTL. The stream filters and gates and the statistics were not laid out in this version.
+The register file macros are placed by syn/pnr/macros.tcl, which the flow sources as its macro placement script, with the halo kept at 2 µm. The macros stand in columns spread evenly over the core, each with its pin edge facing west, and every column sits at the east end of its slot, so the open core west of a column is a routing channel that only that column's pins reach. The channel is sized from the 210 pins of the edge and the 48 nm pitch of M5, plus the halo on both sides (14.1 µm), and the script stops the run when the core can't hold the columns. The pin edge is kept 0.080 µm past a multiple of 0.144 µm, where no M5 track runs through the pins. With the flow's own macro placer, which packs the macros 2 µm apart with pin edges facing each other, the VLAN table ended with 1,929 and 3,068 router DRC violations, FRER with 3,731 and stream identification with 5,375 when it was stopped, every one within 1 µm of a macro, and a hand placement in back-to-back pairs with 10 µm channels gave 4,722 on the VLAN table. The first run of the columns, without the track offset, routed the VLAN table clean, but FRER still had 4,147 after the router's third pass, 6 to 25 times as many at the columns whose pins an M5 track crossed as at the others, so that run was stopped and the offset added. Stream identification at 30 % utilization had a global route 17,069 tracks over capacity and 3,439 router faults after the third pass, almost all at the macros' pins, and was stopped; at 20 % (syn/pnr/units.mk) it routes clean. The equivalence check of the routed stream identification was stopped after 8 minutes without an answer, so that unit is not shown equal to its RTL.
+
+The statistics are repaired for hold with a margin of 30 ps (`PNR_HOLD_MARGIN_stats` in syn/pnr/units.mk), and the buffer likewise. The clock tree over the 179 macros has a latency of 389 to 655 ps and a skew of 266 ps. A first run with a margin of 0 ps routed clean and met setup, but missed hold by 13.2 ps at WC and 5.3 ps at BC (167,732 cells, setup slack 308.6 and 1,049.3 ps). Its worst path ran from a counter RAM's read data, whose macro sits near the root of the tree, to a register whose clock arrives 262 ps later, and the routed wires took back the last picoseconds that the repair had left. The run with the margin took 39 minutes on three cores of a shared machine, 19 of them in the router, and `make pnr-eq-stats` proved the routed statistics equal to their RTL in 20 minutes. The stream filters and gates have 214,379 cells and 302 macros before layout at the least sizes the bridge accepts, because the 1,024 filters and the 256 gates with their lists are package constants, and they were not laid out in this version.
 
 The classification pipeline's own stages (ingress arbiter, forwarding decision, delay lines) are not laid out alone: the arbiter has 13,393 ports and no die of its cells' size has room for them. The port, the host port, the register file and the meters were laid out with a hold uncertainty of 50 ps and the other units with 20 ps, the value in syn/pnr/constraint.sdc, which gives the reason; the hold slack in the table is against the value of its run. The ingress needed the smaller value: with 50 ps its hold repair reached the flow's buffer limit and left -22.4 ps at BC. The equivalence check of the routed ingress (126,134 cells) ends without an answer (exit 2). A first run without the reset stopped after 19 minutes, and a second with the reset named and a budget of 3,000 seconds (`PNR_EQ_BUDGET_S=3000 make pnr-eq-ingress`) stopped after 42 minutes with 1,405 registers of the RTL still unknown after reset and no relation found between the registers.
 
-The buffer and the egress block have no parameter that shrinks their RAMs. The depth of the buffer's bank, link and count RAMs and of the egress block's read counts follows the pool of 65,536 cells (`TOTAL_CELLS` in nt_pkg), and the egress block keeps 2,048 descriptors a port (`DESC_PER_PORT`), both package constants, while fewer ports only fold the same pool into fewer and deeper banks. At four ports the two units hold 3,072 and 1,072 macros (248,802 and 401,753 cells before layout), far past what the flow takes in minutes, so they were not laid out. A reduced layout needs the pool and the queue depth as parameters of the two units, with the cell and descriptor widths that follow from them. The macro count falls in proportion, so a pool of 4,096 cells would leave the buffer 192 macros.
+The depth of the buffer's data, link and free list RAMs follows its pool, which fewer ports only fold into fewer and deeper banks. At four ports the full pool of 65,536 cells gives the buffer 3,072 macros (248,802 cells before layout), so the layout takes a pool of 4,096 cells (`POOL_CELLS`), which leaves 192 macros and 128,945 cells. A first run of the buffer, with a hold repair margin of 30 ps, routes clean and meets setup but misses hold (42 minutes on three cores). Its clock tree has a latency of 352 to 706 ps (skew 354 ps), and the unit's inputs, which the SDC lets arrive 200 ps after the edge at the earliest, reach registers whose clock arrives up to 855 ps after it. The hold repair before routing therefore stopped at the flow's limit of 54,832 buffers with 19,710 endpoints still short. After routing the worst hold slack at WC is -529.6 ps from an input (a bit of `cfg`) and -50.3 ps between registers (a data RAM's read data into the bank's response register). The minimum input delay stands for a neighbour whose registers sit 100 to 200 ps down its clock tree, which holds for the smaller units but not beside a tree this deep. For such units the ports need a minimum input delay that follows the unit's own tree latency, for example through a virtual clock with that source latency, and the buffer's run has to be repeated with it. The egress block has no such parameter: its read counts follow the pool of 65,536 cells (`TOTAL_CELLS` in nt_pkg) and it keeps 2,048 descriptors a port (`DESC_PER_PORT`), both package constants. At four ports it holds 1,072 macros (401,753 cells before layout, on the block before this version's frame return changes) and was not laid out. A reduced layout needs the pool and the queue depth as parameters of `nt_egress`, with the descriptor width that follows. A trial synthesis of the present block with those two parameters added (four ports, 16 list entries, 4,096 cells, 256 descriptors), a change not kept in this version, gave 92 macros but 495,704 cells, most of them registers (the gate lists' 16-by-256-bit arrays and the readers' slot data), so the parameters alone will not bring the block to the size of the units laid out here.
 
 `make netlist-test` runs the synthesized transparent clock stage (`nt_tc_patch`) in its unit test in place of the RTL, with the kit's cell models, and it passes. `make netlist-xstart` synthesizes the four-port build (about 1.18 million cells) and starts it in the four-state simulator with every register and memory unknown: after 16 cycles of reset every control output (stream valid and ready, the transmit control lanes, the management port's ready, valid and response, and the interrupt) is known in each of the 2,000 cycles checked. The whole default build was not simulated as a netlist.
 
@@ -98,7 +113,7 @@ The buffer and the egress block have no parameter that shrinks their RAMs. The d
 | doc/microarchitecture.rst | units and the interfaces between them |
 | doc/verification.rst | test plan |
 | doc/design_review.rst | review cases and the tests that cover them |
-| doc/known_issues.rst | features not built and known weaknesses |
+| doc/known_issues.rst | targets not met and known weaknesses |
 | include/nt_regs.h | register header for software |
 | model/README.rst | protocol models run by `make model` |
 
@@ -107,7 +122,18 @@ The buffer and the egress block have no parameter that shrinks their RAMs. The d
 The test command is:
 
 ```
-make lint test elab formal mutants
+make lint test elab coverage formal mutants
 ```
 
-`.ci/run` installs the packages it needs (tshark, zlib and scapy) and runs that command: lint and synthesis lint of three builds, 40 unit tests, 68 top-level tests, 15 proof jobs and 71 mutant rows. Tests that fail for a reason listed in doc/known_issues.rst are named in `dv/known_failures.txt` and reported apart without failing the run. `make test SIM=verilator` runs the tests under Verilator instead of the default simulator. Outside CI, `make model` runs the protocol models, `make coverage` every test under Verilator with line, branch and cover point coverage (it needs lcov), `make synth` the synthesis, `make pnr` and `make pnr-eq` the layout of each unit and its equivalence check, and `make netlist-test` and `make netlist-xstart` the netlist checks. One clean-clone run of `.ci/run` with an empty HOME took 60 minutes on an eight-core machine that was running other work at the same time, and 13,719 s of processor time, so a two-core machine needs at least 114 minutes, close to the CI limit of 120 (doc/known_issues.rst). The coverage step stays out of CI because its targets are not met yet (doc/known_issues.rst, Targets not met) and its run takes over an hour. Which tool runs each step, and the tool versions, are in tools/README.rst.
+`.ci/run` installs the packages it needs (tshark, zlib, lcov and scapy) and runs that command: lint and synthesis lint of three builds, 42 unit tests and 72 top-level tests under the default simulator, the same tests under Verilator with line, branch and cover point coverage, 21 proof jobs and 71 mutant rows. It closes with the wall and processor time of the command and the count of checks that passed and failed. `CI_STEPS` replaces the list of steps for a run by hand. Tests that fail for a reason listed in doc/known_issues.rst are named in `dv/known_failures.txt` and reported apart without failing the run. `make test SIM=verilator` runs the tests under Verilator instead of the default simulator. Outside CI, `make model` runs the protocol models, `make synth` the synthesis, `make pnr` and `make pnr-eq` the layout of each unit and its equivalence check, and `make netlist-test` and `make netlist-xstart` the netlist checks.
+
+Every step runs its jobs in parallel on all cores, the longest first. When `test` is asked together with `coverage` or `formal`, their runs and proof jobs join the test step's pool right after its longest test, so that the long runs of every step overlap. The tests of the Verilator check build then run on the coverage step's build of the default parameters and stand for their own coverage runs, so the design is compiled once under Verilator. The mutant step takes each test's result on clean RTL from the test step when that ran on the same sources. Every result line of the pool gives the wall and processor time of its run, which `build/test/NAME.status` also holds.
+
+The CI must end within 120 minutes on a two-core machine. The figures below are computed from the processor time of each part (a Verilator build, a test, a step), measured in single runs on a machine shared with other work, as the total divided by the cores plus the serial parts (the coverage report, the last mutant rows). The processor time of `make lint` is 169 s, of a default build test under the default simulator about 2.4 ms a cycle (`top_meter_rate`, 1,060 s), and of a Verilator build of the default parameters with coverage 985 s. One clean-clone run of `.ci/run` with an empty HOME, on this version before its last changes, took 4,274 s (71 minutes) on eight cores of a machine that also ran two synthesis runs and other tests, and 24,617 s of processor time, so a two-core machine needs at least 205 minutes.
+
+| Command | Processor time | Eight cores | Two cores |
+| --- | --- | --- | --- |
+| `make lint test elab formal mutants` | about 11,500 s | about 30 min | about 100 min |
+| `make lint test elab coverage formal mutants` | 24,617 s, measured | 71 min, measured on a loaded machine | at least 205 min |
+
+With the coverage step a two-core machine passes the CI limit (doc/known_issues.rst, CI time on a two-core machine). Which tool runs each step, and the tool versions, are in tools/README.rst.
