@@ -2,7 +2,9 @@
 # hold repair margin in ps. Units that are mostly RAM macros get a lower utilization, because the macros'
 # pins sit close together on one edge and need routing room in front of it, and the register file's 6,357
 # ports and the ingress's 17,937 need the die's edge.
-PNR_UNITS = time port host ingress vlan fdb streamid filter meter frer buffer egress regs stats
+PNR_UNITS = time port host ingress vlan fdb streamid filter meter frer buffer $(EGRESS_PARTS) regs stats
+EGRESS_PARTS = egress_track egress_sched egress_arb egress_defer egress_edit egress_remark egress_rtag \
+  egress_count egress_cbs egress_reader egress_queue egress_schedregs egress_gates
 
 PNR_TOP_time = nt_time_base
 PNR_PARAMS_time =
@@ -50,9 +52,64 @@ PNR_UTIL_buffer = 40
 # as for the statistics, whose clock tree over 179 macros had 266 ps of skew
 PNR_HOLD_MARGIN_buffer = 30
 
+# The whole egress block holds 1,072 macros at four ports, because its read counts follow the pool and its
+# queues the descriptors a port, both package constants, so make pnr lays out its parts below in its place.
 PNR_TOP_egress = nt_egress
 PNR_PARAMS_egress = NUM_PORTS=4 GCL_DEPTH=16
 PNR_UTIL_egress = 40
+
+# egress parts, as nt_egress instantiates them at four ports and 16 gate list entries
+PNR_TOP_egress_gates = nt_gate_list
+PNR_PARAMS_egress_gates = GCL_DEPTH=16
+PNR_UTIL_egress_gates = 40
+
+PNR_TOP_egress_sched = nt_sched
+PNR_PARAMS_egress_sched = HAS_PREEMPTABLE=1
+PNR_UTIL_egress_sched = 40
+
+PNR_TOP_egress_cbs = nt_sched_cbs
+PNR_PARAMS_egress_cbs = NUM_MACS=2
+PNR_UTIL_egress_cbs = 40
+
+PNR_TOP_egress_track = nt_sched_track
+PNR_PARAMS_egress_track =
+PNR_UTIL_egress_track = 40
+
+PNR_TOP_egress_schedregs = nt_sched_regs
+PNR_PARAMS_egress_schedregs = NUM_PORTS=4 GCL_DEPTH=16
+PNR_UTIL_egress_schedregs = 40
+
+PNR_TOP_egress_remark = nt_egress_remark_regs
+PNR_PARAMS_egress_remark = NUM_PORTS=4
+PNR_UTIL_egress_remark = 40
+
+PNR_TOP_egress_queue = nt_egress_queue
+PNR_PARAMS_egress_queue =
+PNR_UTIL_egress_queue = 30
+
+PNR_TOP_egress_reader = nt_egress_reader
+PNR_PARAMS_egress_reader = NUM_BANKS=2 START_CELLS=2 PREEMPTABLE=1 KEY_W=8
+PNR_UTIL_egress_reader = 40
+
+PNR_TOP_egress_defer = nt_egress_defer
+PNR_PARAMS_egress_defer = BANK_INDEX_W=1 FRAME_SLOTS=8
+PNR_UTIL_egress_defer = 40
+
+PNR_TOP_egress_edit = nt_egress_edit
+PNR_PARAMS_egress_edit = DEST_PORT=0
+PNR_UTIL_egress_edit = 40
+
+PNR_TOP_egress_rtag = nt_egress_rtag
+PNR_PARAMS_egress_rtag = DEST_PORT=0
+PNR_UTIL_egress_rtag = 40
+
+PNR_TOP_egress_arb = nt_egress_bank_arb
+PNR_PARAMS_egress_arb = NUM_READERS=9 KEY_W=8 SERVED_W=4
+PNR_UTIL_egress_arb = 40
+
+PNR_TOP_egress_count = nt_egress_read_count
+PNR_PARAMS_egress_count = CELLS_PER_BANK=32768
+PNR_UTIL_egress_count = 30
 
 PNR_TOP_regs = nt_regs
 PNR_PARAMS_regs = NUM_PORTS=4 STREAM_TABLE_SIZE=1024 METER_COUNT=256 FRER_HISTORY=2 GCL_DEPTH=16
