@@ -54,6 +54,8 @@ PNR_HOLD_MARGIN_buffer = 30
 
 # The whole egress block holds 1,072 macros at four ports, because its read counts follow the pool and its
 # queues the descriptors a port, both package constants, so make pnr lays out its parts below in its place.
+# The entry stays for the synthesis of the whole block, whose size its first step gives, and its
+# utilization has not been tried in a layout.
 PNR_TOP_egress = nt_egress
 PNR_PARAMS_egress = NUM_PORTS=4 GCL_DEPTH=16
 PNR_UTIL_egress = 40
