@@ -61,7 +61,8 @@ if {[info exists ::env(SYNTH_AIM)]} {
   set_layout_estimate -figures [list aim $::env(SYNTH_AIM)]
 }
 
-synthesize -effort medium -goal speed
+# the inner stages guide the equivalence checker and leave the netlist as it is
+synthesize -effort medium -goal speed -stages $out_dir/stages
 
 write_verilog $out_dir/$top.v
 report_design_area > $out_dir/area.rpt

@@ -17,8 +17,8 @@ synth_run_margin = SYNTH_AIM=0.96 $(synth_run)
 PNR_OPENROAD = $(shell command -v laypnr)
 synth_summary = tools/synth_summary $(1) $(2)
 
-# equivalence of a routed netlist with its RTL: $(call pnr_equivalence,DIR,TOP,NETLIST,NAME=VALUE..)
-pnr_equivalence = tools/pnr_equivalence $(1) $(2) $(3) $(DESIGN_F) $(4)
+# equivalence of a routed netlist with its RTL: $(call pnr_equivalence,DIR,TOP,NETLIST,STAGES,NAME=VALUE..)
+pnr_equivalence = tools/pnr_equivalence $(1) $(2) $(3) $(4) $(DESIGN_F) $(5)
 
 # four-state simulation of a netlist with the kit's cell models, their timing paths off:
 #   $(call netlist_xsim,TOP,FILES..)
