@@ -172,13 +172,14 @@ pnr-%:
 	  $(CHECK) pnr-$*-report syn/pnr/report $(PNR_BUILD)/$* $*; report=$$?; \
 	  cat build/check/pnr-$*-report.log; [ $$flow -eq 0 ] && [ $$report -eq 0 ]
 
-# the routed netlist of each unit proved equal to its RTL, after make pnr
+# the routed netlist of each unit proved equal to its RTL, after make pnr, guided by the stages that
+# its synthesis wrote
 .PHONY: pnr-eq
 pnr-eq: $(addprefix pnr-eq-,$(PNR_UNITS))
 
 pnr-eq-%:
 	@$(CHECK) pnr-eq-$* $(call pnr_equivalence,$(PNR_BUILD)/$*/eq,$(PNR_TOP_$*), \
-	  $(PNR_BUILD)/$*/results/asap7/$*/base/6_final.v,$(PNR_PARAMS_$*))
+	  $(PNR_BUILD)/$*/results/asap7/$*/base/6_final.v,$(PNR_BUILD)/$*/stages,$(PNR_PARAMS_$*))
 
 # Netlist checks. The synthesized transparent clock stage runs its unit test in place of the RTL, and the
 # synthesized four-port build starts from unknown values in the four-state simulator and must leave reset
