@@ -25,6 +25,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export CORE_UTILIZATION = $(PNR_UTIL_$(PNR_UNIT))
 export HOLD_SLACK_MARGIN = $(or $(PNR_HOLD_MARGIN_$(PNR_UNIT)),0)
+export PNR_NEIGHBOUR_LATENCY = $(or $(PNR_NEIGHBOUR_LATENCY_$(PNR_UNIT)),0)
 # a unit's ports are its buses to the neighbours, thousands of them, so they take every track
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export CORE_ASPECT_RATIO = 1

@@ -12,7 +12,22 @@ set_clock_uncertainty -hold 20 [get_clocks clk]
 # output time, which the minimum input delay stands for, because the clock of this unit is propagated
 # and its inputs are not.
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -max 850 -clock clk $data_inputs
-set_input_delay -min 200 -clock clk $data_inputs
-set_output_delay -max 850 -clock clk [all_outputs]
-set_output_delay -min 50 -clock clk [all_outputs]
+set port_clock clk
+
+# Beside a unit whose own tree is far deeper than that, the neighbours' registers hang as deep on the
+# chip's tree, so the port delays are given against a virtual clock that carries the extra latency
+# (PNR_NEIGHBOUR_LATENCY in units.mk). The maximum delays take it too, so setup is timed against the same
+# neighbour. It is set as source latency, because the network latency of a virtual clock is dropped once
+# the clocks are propagated.
+if {[info exists ::env(PNR_NEIGHBOUR_LATENCY)] && $::env(PNR_NEIGHBOUR_LATENCY) > 0} {
+  set port_clock clk_neighbour
+  create_clock -name $port_clock -period $clock_period
+  set_clock_latency -source $::env(PNR_NEIGHBOUR_LATENCY) [get_clocks $port_clock]
+  set_clock_uncertainty -setup 50 [get_clocks $port_clock]
+  set_clock_uncertainty -hold 20 [get_clocks $port_clock]
+}
+
+set_input_delay -max 850 -clock $port_clock $data_inputs
+set_input_delay -min 200 -clock $port_clock $data_inputs
+set_output_delay -max 850 -clock $port_clock [all_outputs]
+set_output_delay -min 50 -clock $port_clock [all_outputs]

@@ -1,7 +1,8 @@
 # Units laid out one at a time: top module, parameters, core utilization in percent and, where set, the
-# hold repair margin in ps. Units that are mostly RAM macros get a lower utilization, because the macros'
-# pins sit close together on one edge and need routing room in front of it, and the register file's 6,357
-# ports and the ingress's 17,937 need the die's edge.
+# hold repair margin and the neighbours' clock latency for the port delays, both in ps. Units that are
+# mostly RAM macros get a lower utilization, because the macros' pins sit close together on one edge and
+# need routing room in front of it, and the register file's 6,357 ports and the ingress's 17,937 need the
+# die's edge.
 PNR_UNITS = time port host ingress vlan fdb streamid filter meter frer buffer egress regs stats
 
 PNR_TOP_time = nt_time_base
@@ -49,6 +50,9 @@ PNR_PARAMS_buffer = NUM_PORTS=4 POOL_CELLS=4096
 PNR_UTIL_buffer = 40
 # as for the statistics, whose clock tree over 179 macros had 266 ps of skew
 PNR_HOLD_MARGIN_buffer = 30
+# The buffer's own tree reaches its earliest registers 352 to 382 ps after the edge at the slow corner,
+# and the port delays already count 100 ps of a neighbour's tree, so the value is 352 ps less 100 ps.
+PNR_NEIGHBOUR_LATENCY_buffer = 252
 
 PNR_TOP_egress = nt_egress
 PNR_PARAMS_egress = NUM_PORTS=4 GCL_DEPTH=16
