@@ -1,7 +1,8 @@
 # Units laid out one at a time: top module, parameters, core utilization in percent and, where set, the
-# hold repair margin in ps. Units that are mostly RAM macros get a lower utilization, because the macros'
-# pins sit close together on one edge and need routing room in front of it, and the register file's 6,357
-# ports and the ingress's 17,937 need the die's edge.
+# hold repair margin and the neighbours' clock latency for the port delays, both in ps. Units that are
+# mostly RAM macros get a lower utilization, because the macros' pins sit close together on one edge and
+# need routing room in front of it, and the register file's 6,357 ports and the ingress's 17,937 need the
+# die's edge.
 PNR_UNITS = time port host ingress vlan fdb streamid filter meter frer buffer $(EGRESS_PARTS) regs stats
 EGRESS_PARTS = egress_track egress_sched egress_arb egress_defer egress_edit egress_remark egress_rtag \
   egress_count egress_cbs egress_reader egress_queue egress_schedregs egress_gates
@@ -51,6 +52,9 @@ PNR_PARAMS_buffer = NUM_PORTS=4 POOL_CELLS=4096
 PNR_UTIL_buffer = 40
 # as for the statistics, whose clock tree over 179 macros had 266 ps of skew
 PNR_HOLD_MARGIN_buffer = 30
+# The buffer's own tree reaches its earliest registers 352 to 382 ps after the edge at the slow corner,
+# and the port delays already count 100 ps of a neighbour's tree, so the value is 352 ps less 100 ps.
+PNR_NEIGHBOUR_LATENCY_buffer = 252
 
 # The whole egress block holds 1,072 macros at four ports, because its read counts follow the pool and its
 # queues the descriptors a port, both package constants, so make pnr lays out its parts below in its place.
