@@ -38,6 +38,10 @@ PNR_UTIL_streamid = 20
 PNR_TOP_filter = nt_filter_gate
 PNR_PARAMS_filter = METER_COUNT=256 GCL_DEPTH=16
 PNR_UTIL_filter = 30
+# The tree over the 302 macros reaches its earliest registers 536 ps after the edge at the slow corner, so
+# the port delays follow a neighbour 436 ps later, and hold is repaired to 30 ps, as for the buffer.
+PNR_NEIGHBOUR_LATENCY_filter = 436
+PNR_HOLD_MARGIN_filter = 30
 
 PNR_TOP_meter = nt_meter
 PNR_PARAMS_meter = METER_COUNT=256
