@@ -13,7 +13,7 @@ Targets not met
    * - Target
      - State
    * - Layout of every unit (``make pnr``)
-     - ``make pnr`` lays out each unit alone at reduced sizes, and eleven units, listed as met in the README's layout table, meet every target. The stream filters and gates (214,379 cells and 302 macros before layout at the least sizes the bridge accepts) have not been laid out. The buffer at its reduced pool of 4,096 cells (192 macros, 128,945 cells) routes clean and meets setup but misses hold in its first run, by 529.6 ps at WC and 244.5 ps at BC, on inputs whose minimum delay of 200 ps the unit's clock tree latency of up to 855 ps far exceeds, and the hold repair stopped at the flow's buffer limit (README, section Layout). A minimum input delay that follows the unit's own tree latency, and a second run, remain. The egress block holds 1,072 register file macros in the four-port build and has no parameter that reduces them, because its read counts follow ``TOTAL_CELLS`` and its queues ``DESC_PER_PORT``. Those two as parameters of ``nt_egress``, with the descriptor index width in the queues and the readers, remain to be made and tested in both simulators, and a trial with them still gave about 496,000 cells before layout (README, section Layout). No layout figure of the whole bridge is claimed; ``make synth`` gives the synthesis figure of the default build. ``make formal`` proves the properties listed in the test plan, not the whole design.
+     - ``make pnr`` lays out each unit alone at reduced sizes, and the egress block by its 13 parts (README, section Layout). Every unit and part but one routes clean and meets setup and hold at both corners. The stream filters and gates (``nt_filter_gate``, 256 meters, 16 list entries, 302 macros) miss hold at BC by 29.0 ps on output ports, in the best of four runs. The first two, with the port delays against the real clock, missed setup at WC on the response output by 29 to 42 ps (and the second, at 40% utilization, by 172.8 ps on an input padded for hold, with 1,339 router violations). The last two give the port delays against a neighbour 436 ps down the tree, as the buffer does. They route clean, meet setup at both corners and hold at WC, and every register and RAM path meets hold at BC, but the outputs miss hold at BC by 30.7 ps without a hold margin and by 29.0 ps with one of 30 ps. One neighbour latency serves both corners in one SDC, and it is the slow corner's, while the unit's own tree at BC is about half as deep, so the BC hold check of the outputs is timed against a neighbour's register clocked later than a BC neighbour's would be. The failing outputs already start at registers, so a neighbour latency per corner, or hold buffers on the outputs against the slow corner's neighbour, remains. No layout figure of the whole bridge is claimed; ``make synth`` gives the synthesis figure of the default build. ``make formal`` proves the properties listed in the test plan, not the whole design.
    * - CI time on a two-core machine
      - The CI must end within 120 minutes on a two-core machine, and with the coverage step it cannot. One clean-clone run of ``.ci/run`` with an empty HOME, on this version before its last changes, took 4,274 s on eight cores of a machine that also ran two synthesis runs and other tests, and 24,617 s of processor time, so two cores need at least 205 minutes. Computed from the processor time of each part (README, section Build and test), the command needs about 11,500 s without the coverage step, about 100 minutes on two cores. Most of the time is simulation of the whole bridge: the default simulator takes about 2.4 ms of processor time a cycle of the default build (``top_meter_rate``, 448,661 cycles, took 1,060 s), and Verilator with coverage about 1.2 ms, after a build of about 985 s. Every top-level test starts with the buffer's clear after reset, 16,400 cycles in the eight-port builds and 32,784 in the four-port build, which is 1.2 million of the 3.5 million cycles of the top-level tests (39 s of the 52 s of ``top_latency``). A clear that did not walk the free lists one cell a cycle would save about 4,000 s of the whole run.
 
@@ -29,10 +29,14 @@ Weaknesses
      - ``make synth`` on this version estimates the layout of the default build at 2,495 ps against 2,560 ps (2,173,228 cells, 456,466 registers), so the clock is met with 65 ps to spare. Synthesis aims at 96% of the period (tools/README.rst), and the slacks here are against the period. Six paths keep less than 100 ps: a gate list's admin window, from ``window_fresh`` through the window select into the scheduler's register read (42.9 ps), kept so that the window is never behind its index (egress unit document); the start engine's remainder, ``bit_index`` into ``ns_rem`` (65.0 ps); the deferred count FIFO's ``head_bank`` (88.5 ps); the read count's ``clear_done`` output (93.7 ps); a gate list's ``entry_close_step`` (94.4 ps); and the queue's ``pop_desc_index`` (96.3 ps). Every other listed path keeps at least 102.8 ps. The estimate of the whole design moves between runs of nearly the same design. On this version before its last four changes (the time base's set with an adjustment, the recovery registers' address bits, the stream table size check and the reader's discard rule) it gave 2,633 ps, missed on a path from ``m_axis_tready`` through the host channel's editor into its deferred count FIFO, and with those changes but the reader's 2,585 ps, missed on the shaper credit. An output register with a skid entry in the host port, which took ``m_axis_tready`` off that path, made synthesis report the clock out of reach (4,932 ps, with a high-fanout net of the stream filter left unbuffered), so it was taken back and the path from ``m_axis_tready`` stays as it was. Earlier versions, aimed at the whole period, gave 2,572 to 2,662 ps with a different latest path each time. Units flattened into the top (the stream filters and gates, the recovery functions and the meters) show only when they hold one of the listed paths, so in this run every path of theirs keeps at least 102.8 ps. ``step_ns_next`` into the gate lists stays combinational (entry below), and its paths keep at least 94.4 ps.
    * - Coverage measure
      - ``make coverage``, run whole in CI, reached 99.7% of the RTL's lines (6,630 of 6,647) and 99.4% of its branches (2,708 of 2,725) over 110 tests with coverage data, against 90% of each, and hit all 60 cover points (``.ci/run`` on this version before its last changes, which added the remark tests' build under Verilator). A branch is every arm of an if, an else-if chain, a case and a conditional operator, counted once for its place in the source. Seven arms begin with a ``return``, which Verilator 5.052 never counts, so they stay missed whatever the tests do (``reduce_step``, ``charged`` and ``family_rows``). The 16 arms not taken are listed with their reasons in the test plan. Besides the seven, they are the default arms of four state machines and of the host port's receive counter case, the return wait saturation of the buffer's free lists, a ``GATE_STATUS`` write with its error bit clear, a stream gate search ending exactly on a cycle start, and the stream table engine's wait for a read port.
-   * - Equivalence of the routed stream identification
-     - ``make pnr-eq-streamid`` was stopped after 8 minutes without an answer, so the routed stream identification (121,850 cells) is not shown equal to its RTL.
-   * - Equivalence of the routed ingress
-     - ``make pnr-eq-ingress`` ends without an answer (exit 2) on the 126,134-cell netlist. The first run, without the reset, stopped after 19 minutes. The second named the reset and had a budget of 3,000 seconds, and stopped after 42 minutes with 1,405 registers of the RTL still unknown after reset, 1,197 registers without a partner and no relation found between the registers. The routed ingress is not shown equal to its RTL. A smaller ingress (fewer ports) or a check of each channel and parser alone was not tried.
+   * - Unknown values accepted by the layout equivalence check
+     - The equivalence check of a routed unit lets an output or net that the reference's findings name as unknown take any value. In ``make pnr-eq-ingress`` these are the request outputs of channels 9 to 16, which the ingress laid out alone leaves undriven because the request interface takes its default size of 17 channels at four ports. A check of a copy of the routed netlist limited to the 9 driven channels showed every driven output equal under the strict rule, and that check is not a make target. In ``make pnr-eq-streamid`` it is the read one entry past the end of the cuckoo path in ``nt_stream_id_path`` (``move_dest``), whose value the select on the last index discards in every state the path reaches, by a reading of the RTL, not by a proof. Under the strict rule the check of the routed stream identification had no answer at a budget of 900 seconds.
+   * - Port delays of units with a deep clock tree
+     - The buffer's port delays are given against a virtual clock with a source latency of 252 ps (syn/pnr/units.mk), taken from its own tree at the slow corner, because a neighbour on the chip's tree is taken to reach its registers no sooner than the buffer does. No neighbour has been laid out beside it and the chip's tree is not built, so the value is not confirmed. One value serves both corners, while the tree at BC is about half as deep, so the BC hold check of the inputs (202.5 ps of slack) is timed against a later neighbour than a BC one would be. Scaled like the tree, the slack would be about 76 ps, by reasoning, not by a run. The register file macro has timing at one corner only, so the BC hold of RAM read paths assumes the macro is no faster at BC.
+   * - Egress block laid out by its parts
+     - ``make pnr`` lays out the 13 modules that ``nt_egress`` instantiates, each alone (README, section Layout). The logic of ``nt_egress`` itself (7,300 cells, 92 registers) is not laid out, and no path from one part to another is timed, since each part is timed against the SDC's port delays alone. The tightest part boundary is the bank read arbiter's combinational path from a request key to a grant, 17.2 ps of setup slack at WC against an input and an output delay of 850 ps each. The read counts and the class queue have clock trees of up to 707 and 608 ps, and their inputs meet hold against the real clock's minimum delay of 200 ps, which the buffer's run showed to be optimistic beside so deep a tree. The host's scheduler and editor, the express readers and the editors and R-TAG stages of ports 1 to 3 are forms of the laid-out modules that differ by a constant and are not laid out. A synthesis of the whole ``nt_egress`` alone at four ports (481,178 cells) misses the clock by 311 ps on a path from the input ``time_in.step_ns`` into a gate list's restart engine, which the port's input delay of 850 ps starts late. In the bridge that input is the time base's ``step_ns_next``, formed from registers (entry below), and ``make synth`` meets the clock on it.
+   * - Read count RAM use
+     - The read counts of a bank are 4 bits wide and sit in tiles of the 64-bit register file macro, one count a row, so at four ports 512 of the egress block's 1,072 macros hold a sixteenth of their capacity. Sixteen counts a row would need a write of one count within a row.
    * - Step of the next cycle into the gate lists
      - ``step_ns_next`` of the time interface is formed without a register, from the increment registers and the fraction, because a new increment is used from the third cycle after its write (interface reference, section Time) and the step of the next cycle already uses it in the cycle the increment register shows it. Each gate list register that subtracts it forms its sum and the sum less 512 without it, so the step meets a 9-bit subtract and a select. In ``make synth`` its latest path, into a swap's cycle close, keeps 132.2 ps.
    * - Fast corner timing of exclusive-or cells

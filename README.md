@@ -33,7 +33,7 @@ doc/known_issues.rst lists every known weakness.
 
 Release 1.0 holds every feature above in RTL, each with its unit tests and with top-level tests against the reference model, in the default build (eight ports), the minimum build (four ports) and the maximum build. The CI command of section Build and test checks the release on every run: lint and synthesis lint of the three builds, 42 unit tests and 72 top-level tests under the default simulator, the same tests under Verilator with line, branch and cover point coverage, 21 proof jobs of the invariants and the bounds, and 71 mutant rows. Synthesis (`make synth`), the layout of each unit (`make pnr`, `make pnr-eq`), the netlist checks (`make netlist-test`, `make netlist-xstart`), the protocol models (`make model`) and the equivalence proofs of surviving mutants (`make mutant-proofs`) run outside CI, because they take hours or need the layout flow, and their last figures are in the sections below.
 
-Two targets are not met in this release, and doc/known_issues.rst gives each with its best figure: the layout of the stream filters and gates, the buffer and the egress block, and the time of the CI command on a two-core machine. The clock is met by the synthesis estimate with less than 100 ps to spare on six paths. The other entries of that list are limits of the design or of its verification, each with its reason.
+Two targets are not met in this release, and doc/known_issues.rst gives each with its best figure: the layout of the stream filters and gates, which misses hold at the fast corner by 29.0 ps on output ports, and the time of the CI command on a two-core machine. The clock is met by the synthesis estimate with less than 100 ps to spare on six paths. The other entries of that list are limits of the design or of its verification, each with its reason.
 
 ## Measured results
 
@@ -80,28 +80,44 @@ The table gives the figures of `make pnr` (`make pnr-NAME` for one unit, by the 
 
 | Unit | Top and sizes | Cells | Macros | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | DRC | Unrouted | Equivalence | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| Time base | `nt_time_base` | 4,140 | 0 | 170.2 / 497.9 | 42.9 / 9.0 | 0 | 0 | equal | met |
+| Time base | `nt_time_base` | 4,798 | 0 | 105.2 / 463.3 | 44.8 / 8.3 | 0 | 0 | equal | met |
 | Port: MAC, MAC merge, transparent clock stages | `nt_port`, port 0 | 39,904 | 0 | 639.0 / 725.5 | 42.9 / 5.8 | 0 | 0 | equal | met |
 | Host port | `nt_host_port` | 5,349 | 0 | 711.8 / 764.3 | 50.9 / 2.8 | 0 | 0 | equal | met |
-| Ingress channels and parsers | `nt_ingress`, 4 ports | 126,134 | 0 | 367.0 / 1,070.7 | 38.6 / 7.9 | 0 | 0 | no answer | met |
+| Ingress channels and parsers | `nt_ingress`, 4 ports | 128,733 | 0 | 556.8 / 1,166.0 | 43.7 / 3.5 | 0 | 0 | equal | met |
 | Register file | `nt_regs`, minimum build | 37,991 | 0 | 678.3 / 744.6 | 46.7 / 2.2 | 0 | 0 | equal | met |
 | Meters | `nt_meter`, 256 meters | 25,474 | 8 | 932.6 / 1,320.9 | 29.0 / 3.3 | 0 | 0 | equal | met |
 | VLAN table | `nt_vlan`, 4 ports | 17,381 | 32 | 450.8 / 629.6 | 49.6 / 12.4 | 0 | 0 | equal | met |
 | FRER | `nt_frer`, history 2 | 39,496 | 36 | 871.9 / 1,304.6 | 38.1 / 6.2 | 0 | 0 | equal | met |
-| Stream identification | `nt_stream_id`, 4 ports, 1,024 streams | 121,850 | 61 | 932.9 / 1,295.7 | 38.5 / 7.3 | 0 | 0 | stopped at 8 minutes, no answer | met |
+| Stream identification | `nt_stream_id`, 4 ports, 1,024 streams | 121,850 | 61 | 932.9 / 1,295.7 | 38.5 / 7.3 | 0 | 0 | equal | met |
 | MAC table | `nt_fdb` | 92,119 | 160 | 714.2 / 1,227.6 | 48.0 / 10.7 | 0 | 0 | equal | met |
 | Statistics | `nt_stats`, 4 ports, 256 meters | 180,266 | 179 | 265.4 / 1,037.9 | 3.0 / 16.5 | 0 | 0 | equal | met |
-| Stream filters and gates | `nt_filter_gate`, 256 meters, 16 entries | 214,379 before layout | 302 | not run | | | | | not laid out |
-| Buffer | `nt_buffer`, 4 ports, pool of 4,096 cells | 328,422 | 192 | 314.2 / 1,071.8 | -529.6 / -244.5 | 0 | 0 | not run | hold missed |
-| Egress with the scheduler | `nt_egress`, 4 ports, 16 entries | 401,753 before layout | 1,072 | not run | | | | | not laid out |
+| Stream filters and gates | `nt_filter_gate`, 256 meters, 16 entries | 427,323 | 302 | 440.0 / 903.3 | 59.4 / -29.0 | 0 | 0 | equal | hold missed at BC on outputs |
+| Buffer | `nt_buffer`, 4 ports, pool of 4,096 cells | 280,329 | 192 | 591.4 / 1,049.1 | 28.9 / 23.7 | 0 | 0 | equal | met |
+| Egress frame class tracker | `nt_sched_track` | 226 | 0 | 1,347.3 / 1,511.8 | 76.2 / 24.1 | 0 | 0 | equal | met |
+| Egress transmission selection | `nt_sched`, with preemption | 228 | 0 | 579.6 / 701.3 | 56.1 / 14.7 | 0 | 0 | equal | met |
+| Egress bank read arbiter | `nt_egress_bank_arb`, 9 readers | 1,337 | 0 | 17.2 / 424.2 | 51.1 / 13.1 | 0 | 0 | equal | met |
+| Egress deferred read counts | `nt_egress_defer`, 2 banks, 8 slots | 1,341 | 0 | 1,098.2 / 1,396.0 | 53.4 / 13.4 | 0 | 0 | equal | met |
+| Egress frame editor | `nt_egress_edit`, port 0 | 2,444 | 0 | 376.0 / 597.2 | 51.6 / 12.5 | 0 | 0 | equal | met |
+| Egress remark registers | `nt_egress_remark_regs`, 4 ports | 2,100 | 0 | 1,357.9 / 1,520.7 | 58.1 / 16.1 | 0 | 0 | equal | met |
+| Egress R-TAG stage | `nt_egress_rtag`, port 0 | 3,100 | 0 | 385.8 / 606.6 | 52.5 / 12.9 | 0 | 0 | equal | met |
+| Egress credit-based shaper | `nt_sched_cbs`, 2 MACs | 10,514 | 0 | 743.0 / 778.3 | 53.6 / 13.4 | 0 | 0 | equal | met |
+| Egress reader | `nt_egress_reader`, 2 banks, preemptable | 14,020 | 0 | 222.8 / 525.2 | 44.7 / 8.7 | 0 | 0 | equal | met |
+| Scheduler registers | `nt_sched_regs`, 4 ports, 16 entries | 23,067 | 0 | 148.1 / 470.8 | 53.0 / 13.3 | 0 | 0 | equal | met |
+| Gate control list | `nt_gate_list`, 16 entries | 88,664 | 0 | 979.8 / 1,341.9 | 37.4 / 9.9 | 0 | 0 | equal | met |
+| Egress class queue | `nt_egress_queue`, 2,048 descriptors | 63,639 | 112 | 87.1 / 548.4 | 36.1 / 35.4 | 0 | 0 | equal | met |
+| Egress read counts | `nt_egress_read_count`, 32,768 cells a bank | 112,141 | 256 | 254.6 / 1,023.4 | 59.2 / 16.2 | 0 | 0 | equal | met |
 
 The register file macros are placed by syn/pnr/macros.tcl, which the flow sources as its macro placement script, with the halo kept at 2 µm. The macros stand in columns spread evenly over the core, each with its pin edge facing west, and every column sits at the east end of its slot, so the open core west of a column is a routing channel that only that column's pins reach. The channel is sized from the 210 pins of the edge and the 48 nm pitch of M5, plus the halo on both sides (14.1 µm), and the script stops the run when the core can't hold the columns. The pin edge is kept 0.080 µm past a multiple of 0.144 µm, where no M5 track runs through the pins. With the flow's own macro placer, which packs the macros 2 µm apart with pin edges facing each other, the VLAN table ended with 1,929 and 3,068 router DRC violations, FRER with 3,731 and stream identification with 5,375 when it was stopped, every one within 1 µm of a macro, and a hand placement in back-to-back pairs with 10 µm channels gave 4,722 on the VLAN table. The first run of the columns, without the track offset, routed the VLAN table clean, but FRER still had 4,147 after the router's third pass, 6 to 25 times as many at the columns whose pins an M5 track crossed as at the others, so that run was stopped and the offset added. Stream identification at 30 % utilization had a global route 17,069 tracks over capacity and 3,439 router faults after the third pass, almost all at the macros' pins, and was stopped; at 20 % (syn/pnr/units.mk) it routes clean. The equivalence check of the routed stream identification was stopped after 8 minutes without an answer, so that unit is not shown equal to its RTL.
 
-The statistics are repaired for hold with a margin of 30 ps (`PNR_HOLD_MARGIN_stats` in syn/pnr/units.mk), and the buffer likewise. The clock tree over the 179 macros has a latency of 389 to 655 ps and a skew of 266 ps. A first run with a margin of 0 ps routed clean and met setup, but missed hold by 13.2 ps at WC and 5.3 ps at BC (167,732 cells, setup slack 308.6 and 1,049.3 ps). Its worst path ran from a counter RAM's read data, whose macro sits near the root of the tree, to a register whose clock arrives 262 ps later, and the routed wires took back the last picoseconds that the repair had left. The run with the margin took 39 minutes on three cores of a shared machine, 19 of them in the router, and `make pnr-eq-stats` proved the routed statistics equal to their RTL in 20 minutes. The stream filters and gates have 214,379 cells and 302 macros before layout at the least sizes the bridge accepts, because the 1,024 filters and the 256 gates with their lists are package constants, and they were not laid out in this version.
+The statistics are repaired for hold with a margin of 30 ps (`PNR_HOLD_MARGIN_stats` in syn/pnr/units.mk), and the buffer and the stream filters and gates likewise. The clock tree over the 179 macros has a latency of 389 to 655 ps and a skew of 266 ps. A first run with a margin of 0 ps routed clean and met setup, but missed hold by 13.2 ps at WC and 5.3 ps at BC (167,732 cells, setup slack 308.6 and 1,049.3 ps). Its worst path ran from a counter RAM's read data, whose macro sits near the root of the tree, to a register whose clock arrives 262 ps later, and the routed wires took back the last picoseconds that the repair had left. The run with the margin took 39 minutes on three cores of a shared machine, 19 of them in the router, and `make pnr-eq-stats` proved the routed statistics equal to their RTL in 20 minutes. The stream filters and gates have 229,155 cells and 302 macros before layout at the least sizes the bridge accepts, because the 1,024 filters and the 256 gates with their lists are package constants. Their tree over the 302 macros reached its earliest registers 536 ps after the edge at the slow corner. In the first two runs, with the port delays against the real clock, setup was missed at WC on the response output (`rsp`, read from the per-gate registers through the gate index select) by 29 to 42 ps, and the second, at 40% utilization with a hold margin of 30 ps, also missed setup by 172.8 ps on an input padded for hold and ended with 1,339 router violations, most of them at the pin edges of the narrower macro columns. With the port delays against a neighbour 436 ps down the tree, as for the buffer, the unit routes clean at 30% and meets setup at both corners and hold at WC, and every register and RAM path meets hold at BC, but hold is missed at BC by up to 29.0 ps on output ports (-30.7 ps with no hold margin, -29.0 ps with the margin of 30 ps in the table). The neighbour latency is one value for both corners, taken at the slow corner, while the unit's own tree at BC is about half as deep, so at BC the outputs are checked against a neighbour's register clocked far later than a BC neighbour's would be (doc/known_issues.rst, Layout of every unit). The run of the table took 21 minutes of flow stages on four cores, and the router's first pass left 41,516 violations, which its later passes cleared. `make pnr-eq-filter` proved the routed netlist of that run equal to its RTL in 152 seconds.
 
-The classification pipeline's own stages (ingress arbiter, forwarding decision, delay lines) are not laid out alone: the arbiter has 13,393 ports and no die of its cells' size has room for them. The port, the host port, the register file and the meters were laid out with a hold uncertainty of 50 ps and the other units with 20 ps, the value in syn/pnr/constraint.sdc, which gives the reason; the hold slack in the table is against the value of its run. The ingress needed the smaller value: with 50 ps its hold repair reached the flow's buffer limit and left -22.4 ps at BC. The equivalence check of the routed ingress (126,134 cells) ends without an answer (exit 2). A first run without the reset stopped after 19 minutes, and a second with the reset named and a budget of 3,000 seconds (`PNR_EQ_BUDGET_S=3000 make pnr-eq-ingress`) stopped after 42 minutes with 1,405 registers of the RTL still unknown after reset and no relation found between the registers.
+The classification pipeline's own stages (ingress arbiter, forwarding decision, delay lines) are not laid out alone: the arbiter has 13,393 ports and no die of its cells' size has room for them. The port, the host port, the register file and the meters were laid out with a hold uncertainty of 50 ps and the other units with 20 ps, the value in syn/pnr/constraint.sdc, which gives the reason; the hold slack in the table is against the value of its run. The ingress needed the smaller value: with 50 ps its hold repair reached the flow's buffer limit and left -22.4 ps at BC.
 
-The depth of the buffer's data, link and free list RAMs follows its pool, which fewer ports only fold into fewer and deeper banks. At four ports the full pool of 65,536 cells gives the buffer 3,072 macros (248,802 cells before layout), so the layout takes a pool of 4,096 cells (`POOL_CELLS`), which leaves 192 macros and 128,945 cells. A first run of the buffer, with a hold repair margin of 30 ps, routes clean and meets setup but misses hold (42 minutes on three cores). Its clock tree has a latency of 352 to 706 ps (skew 354 ps), and the unit's inputs, which the SDC lets arrive 200 ps after the edge at the earliest, reach registers whose clock arrives up to 855 ps after it. The hold repair before routing therefore stopped at the flow's limit of 54,832 buffers with 19,710 endpoints still short. After routing the worst hold slack at WC is -529.6 ps from an input (a bit of `cfg`) and -50.3 ps between registers (a data RAM's read data into the bank's response register). The minimum input delay stands for a neighbour whose registers sit 100 to 200 ps down its clock tree, which holds for the smaller units but not beside a tree this deep. For such units the ports need a minimum input delay that follows the unit's own tree latency, for example through a virtual clock with that source latency, and the buffer's run has to be repeated with it. The egress block has no such parameter: its read counts follow the pool of 65,536 cells (`TOTAL_CELLS` in nt_pkg) and it keeps 2,048 descriptors a port (`DESC_PER_PORT`), both package constants. At four ports it holds 1,072 macros (401,753 cells before layout, on the block before this version's frame return changes) and was not laid out. A reduced layout needs the pool and the queue depth as parameters of `nt_egress`, with the descriptor width that follows. A trial synthesis of the present block with those two parameters added (four ports, 16 list entries, 4,096 cells, 256 descriptors), a change not kept in this version, gave 92 macros but 495,704 cells, most of them registers (the gate lists' 16-by-256-bit arrays and the readers' slot data), so the parameters alone will not bring the block to the size of the units laid out here.
+The equivalence check of a routed unit (`make pnr-eq-NAME`, after `make pnr-NAME`) takes the inner stages that synthesis writes beside the netlist as hints, which let it pair the registers of the RTL with those of the netlist, and it fails when they are missing. Without them the routed ingress and stream identification got no answer, the ingress after 42 minutes with a budget of 3,000 seconds. An output or net that the RTL leaves unknown may take any value in the check when the reference's findings name it, because no netlist can match an unknown value whatever it holds (tools/README.rst). Two units have such findings. The ingress laid out alone takes the request interface at its default size of 17 channels, and at four ports it drives 9 of them, so the others are undriven there (in the bridge the interface is sized to the channels present). Every driven output of the routed ingress was also shown equal under the strict rule, by a check of a copy of the routed netlist limited to those 9 channels that is not a make target. Stream identification reads one entry past the end of its cuckoo path in a select that then discards the value (doc/known_issues.rst). With the hints, `make pnr-eq-ingress` and `make pnr-eq-streamid` proved the routed netlists equal in 107 and 133 seconds. The ingress and time base figures of the table are from their latest runs (22.7 minutes on two cores for the ingress), on the present RTL, and the gate control list, whose check had no answer after 1,652 seconds without them, was proved equal in 60 seconds with them. The other units' equivalence results are from runs before the hints were added.
+
+The depth of the buffer's data, link and free list RAMs follows its pool, which fewer ports only fold into fewer and deeper banks. At four ports the full pool of 65,536 cells gives the buffer 3,072 macros (248,802 cells before layout), so the layout takes a pool of 4,096 cells (`POOL_CELLS`), which leaves 192 macros and 130,806 cells before layout. A unit's port delays stand for neighbours whose registers sit 100 to 200 ps down a clock tree like those of the smaller units. Beside a unit with a far deeper tree the neighbours' registers hang as deep on the chip's tree, so syn/pnr/constraint.sdc gives the port delays of such a unit against a virtual clock whose source latency is the neighbours' extra latency (`PNR_NEIGHBOUR_LATENCY` in syn/pnr/units.mk). The maximum delays take the latency too, so setup is timed against the same neighbour, and units without the setting keep the constraints of the real clock. In the buffer's first run, against the real clock, its tree had a latency of 352 to 706 ps, and its inputs, allowed to arrive 200 ps after the edge, reached registers clocked up to 855 ps after it. The hold repair stopped at the flow's limit of 54,832 buffers, and hold was missed by 529.6 ps at WC and 244.5 ps at BC on inputs and by 50.3 ps between registers. The buffer now takes 252 ps, its earliest register's latency of 352 ps less the 100 ps that the port delays already count. The hold repair then met its margin of 30 ps with 49,190 buffers, the tree has a latency of 382 to 583 ps (skew 201 ps), and the layout meets every target. Its closest hold path runs from a data RAM's read data into the bank's response register, whose clock arrives 218 ps after the RAM's, and the RAM's read time and the read select make that up with 28.9 ps to spare. The detailed router of this run was stopped by the machine's lack of memory, and the flow was resumed from the run's own global route with the same settings, so the row comes from one run of the flow but not from one uninterrupted `make pnr-buffer`. The flow stages took 32 minutes on three cores, 20 of them in the router. Its equivalence check, without the synthesis stages, had no answer after 57 minutes, and with them `make pnr-eq-buffer` proved the routed buffer equal in 107 seconds.
+
+The egress block holds 1,072 macros and 481,178 cells before layout at four ports, because its read counts follow the pool of 65,536 cells (`TOTAL_CELLS` in nt_pkg) and its queues hold 2,048 descriptors a port (`DESC_PER_PORT`), both package constants, and its gate lists and readers keep most of its registers. It is therefore laid out by its parts (`EGRESS_PARTS` in syn/pnr/units.mk, `make pnr-egress_NAME`): one unit for each of the 13 modules that `nt_egress` instantiates, at the parameters of the four-port block. The host's scheduler and editor, the express readers and the editors and R-TAG stages of ports 1 to 3 differ from the laid-out forms only by a constant and are not laid out apart. The logic of `nt_egress` itself (7,300 cells and 92 registers by a synthesis with the 13 parts as black boxes: the start permits, class eligibility, idle counters, the count selection of each bank and the bus assembly) is not laid out, and no path from one part to another is timed, each part being timed against the SDC's port delays alone. Every part met its targets in its first run. The read counts (256 macros) and the class queue (112 macros) left 7,075 and 7,582 router violations after the router's first pass and none at the end, and took 25 and 30 minutes on two cores, the other parts 2 to 13 minutes on one core. The read count RAM uses 4 of the 64 bits of each macro, so 512 of the block's macros are a sixteenth full. Their clock trees reach 707 and 608 ps, and their inputs meet hold against the real clock's port delays.
 
 `make netlist-test` runs the synthesized transparent clock stage (`nt_tc_patch`) in its unit test in place of the RTL, with the kit's cell models, and it passes. `make netlist-xstart` synthesizes the four-port build (about 1.18 million cells) and starts it in the four-state simulator with every register and memory unknown: after 16 cycles of reset every control output (stream valid and ready, the transmit control lanes, the management port's ready, valid and response, and the interrupt) is known in each of the 2,000 cycles checked. The whole default build was not simulated as a netlist.
 
