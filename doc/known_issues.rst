@@ -54,7 +54,7 @@ Weaknesses
    * - Learning of frames dropped by the meter or frame elimination
      - The learn is committed in cycle 10, behind the filter and gate verdict but before the meter's (cycle 12), so a frame that the meter or frame elimination drops still learns its source address.
    * - Stream filter and gate timing
-     - Cycle 9 holds an 8-to-1 select of a 443-bit gate record, five 80-bit time compares side by side and the record merge, and the gate engine's E2 four time additions side by side ahead of the record shift, so neither has two compares or adds in series. The stream gate search orders its two times a cycle before it forms their difference, splits the seconds differences in two halves and forms its result in two cycles (115 cycles a search), and the engine's E1 time compares are split in two and joined in E2. In ``make synth`` the search is built apart and its latest path is not among the latest of the module lists, and the rest of the unit is flattened into the top, whose listed paths are all in the egress block, so every path of the unit keeps at least 102.8 ps (Clock margin at the slow corner). Synthesized alone at the default sizes (1,024 meters, 64 list entries) before the search was changed, ``nt_filter_gate`` reached 1,561 ps by the layout estimate, its latest path running from the row select of an admin list's RAM in the gate command block to the table response. Cycle 3 of the MAC table holds a select among nine pending sets. The unit has not been laid out at the default size.
+     - Cycle 9 holds an 8-to-1 select of a 443-bit gate record, five 80-bit time compares side by side and the record merge, and the gate engine's E2 four time additions side by side ahead of the record shift, so neither has two compares or adds in series. The stream gate search orders its two times a cycle before it forms their difference, splits the seconds differences in two halves and forms its result in two cycles (115 cycles a search), and the engine's E1 time compares are split in two and joined in E2. In ``make synth`` the search is built apart and its latest path is not among the latest of the module lists, and the rest of the unit is flattened into the top, whose listed paths are all in the egress block, so every path of the unit keeps at least 102.8 ps (Clock margin at the slow corner). Synthesized alone at the default sizes (1,024 meters, 64 list entries) before the search was changed, ``nt_filter_gate`` reached 1,561 ps by the layout estimate, its latest path running from the row select of an admin list's RAM in the gate command block to the table response. Cycle 3 of the MAC table holds a select among nine pending sets. The unit is laid out at 256 meters and 16 list entries, not at the default size (README, section Layout).
    * - Stream gate margins
      - The exactness of every gate change rests on entries of at least 32 cycles, a look-back of 45 cycles and a refresh every 32 cycles. The margins are argued in the unit document for cycle increments up to 2.6 ns and checked by assertion in the unit test, not proved.
    * - Stream gate list storage
@@ -82,7 +82,7 @@ Weaknesses
    * - Bank read rank of fresh frames
      - The first rank and its 1-cycle wait hold only for a fresh frame: enqueued to an empty queue on a line that has sent nothing for 16 cycles. A frame enqueued within 16 cycles of its line's last frame, or one that waited for its gate, can wait behind urgent reads of other ports as before. The wait bounds are argued from the arbitration rules and checked by the busy-bank, worst and aligned scenarios, not proved. A first-rank read can pass a next frame's first cell and so take the cycle that the next frame's first reads have to spare for a stripped frame. ``make test-egress_4p`` and ``make test-egress``, scenario pop gap, send fresh frames to an idle port while every other line sends popped frames with one-word last cells back to back, and met no late sop.
    * - Bank RAMs need one read and one write a cycle
-     - The PDK's large macros have one port, so the bank, link and count RAMs are built from tiles of the 128-by-64 register file macro, the only one with a read and a write port: 3,072 tiles in the four-port build. A buffer of that many macros is not laid out, and no parameter reduces it, because the RAM depths follow the package's pool of 65,536 cells (``TOTAL_CELLS``). A larger two-port macro or a two-macro arrangement of the one-port RAMs is needed, and for a reduced layout the pool as a parameter of the buffer and the egress block.
+     - The PDK's large macros have one port, so the bank, link and count RAMs are built from tiles of the 128-by-64 register file macro, the only one with a read and a write port: 3,072 tiles in the four-port build. A buffer of that many macros is not laid out. The layout takes the buffer with a pool of 4,096 cells (``POOL_CELLS``, 192 macros), and the egress block by its parts, whose read counts keep the full pool in 512 macros. A larger two-port macro or a two-macro arrangement of the one-port RAMs is needed for the full pool.
    * - IPv6 extension headers
      - The parser skips at most four; a frame with more is not identified as UDP, PTP or eCPRI.
    * - Arbitration age rule
@@ -122,7 +122,7 @@ Weaknesses
    * - Recovery decision loop timing
      - The cycle 12 loop holds a state select, a history bit test and shift, and a 20-bit saturating add, and stays in one cycle. A synthesis of ``nt_frer`` alone at history 32, on the design before a scan visit took the timer of the decision before it, reached 898 ps with its latest path in the cycle 11 preparation (``s11`` into ``s12_test_due``), not in the loop. A synthesis of ``nt_frer_recovery`` alone (history 32, RAMs as macros, ports given 1,000 ps of the period) estimated 1,299 ps, set by its ports. In ``make synth`` the unit is flattened into the top, whose listed paths are all in the egress block, so every path of the loop keeps at least 102.8 ps, and the run names none of its own.
    * - Meter timing
-     - The meter and one counter family met the clock in a synthesis of the unit alone with the RAM as a black box, whose output time was assumed, and by the synthesis estimate of the layout. In ``make synth`` the counter families are built apart and keep at least 105.0 ps (a copied row into the register file), while the meter is flattened into the top, whose listed paths are in the egress block, so its paths keep at least 102.8 ps and none is named. The meter unit, laid out alone with 256 meters, keeps 932.6 ps of setup slack at the slow corner (README, section Layout), and the statistics unit, which holds the counter families, has not been laid out.
+     - The meter and one counter family met the clock in a synthesis of the unit alone with the RAM as a black box, whose output time was assumed, and by the synthesis estimate of the layout. In ``make synth`` the counter families are built apart and keep at least 105.0 ps (a copied row into the register file), while the meter is flattened into the top, whose listed paths are in the egress block, so its paths keep at least 102.8 ps and none is named. The meter unit, laid out alone with 256 meters, keeps 932.6 ps of setup slack at the slow corner (README, section Layout), and the statistics unit, which holds the counter families, keeps 265.4 ps of setup slack at the slow corner, laid out with four ports and 256 meters (README, section Layout).
    * - Meter refresh bound
      - The refill is exact only while every meter is rewritten within 2^20 cycles. Idle positions refresh the meters in turn, which meets the bound with a large margin at the pipeline's load limit, but the margin is argued, not asserted.
    * - Meter and family RAM ports
