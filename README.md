@@ -67,7 +67,7 @@ Two targets are not met in this release, and doc/known_issues.rst gives each wit
 | Long frames after short frames held by their first bank, all eight ports (design review R6) | no frame lost for lack of a cell | 824 of 920 long frames admitted and 96 refused by the bank limit as the model predicts, none counted in `DROP_NO_BUFFER` | `make test-top_bank_admission` |
 | Reassembly drops right after express frames on every port, host at full rate | every request picked within the stated bound (26 cycles) | longest pick wait 15 cycles, at most two requests in a channel queue | `make test-top_reassembly_drops` |
 | Clock at the slow corner, default build, layout estimate of synthesis aimed at 96% of the period | 2,560 ps (390.625 MHz) | 2,495 ps, met with 65 ps to spare; six paths keep less than 100 ps, the least 42.9 ps (listed in doc/known_issues.rst, Clock margin at the slow corner) | `make synth` |
-| Line and branch coverage, every unit and top-level test under Verilator | at least 90% of the RTL's lines and of its branches | 99.7% of lines (6,630 of 6,647) and 99.4% of branches (2,708 of 2,725) over 110 tests | `make coverage` |
+| Line and branch coverage, every unit and top-level test under Verilator | at least 90% of the RTL's lines and of its branches | 99.7% of lines (6,637 of 6,654) and 99.4% of branches (2,711 of 2,728) over 112 tests | `make coverage` |
 | Cover points of the test plan | every point hit | 60 of 60 hit | `make coverage` |
 | Invariants: every cell freed exactly once, frames of a class in order, a sequence number passed at most once within the recovery history, no bucket above its burst | proved at small sizes, each also asserted in every simulation | 21 proof jobs pass, every one unbounded (induction or property-directed reachability); assumptions and what is not proved in doc/known_issues.rst | `make formal` |
 | Mutant table, 71 deliberate test bugs drawn by script | each killed, proved equivalent or waived, at most two waived | 68 killed, 1 proved equivalent, 2 waived | `make mutants` |
@@ -145,11 +145,12 @@ make lint test elab coverage formal mutants
 
 Every step runs its jobs in parallel on all cores, the longest first. When `test` is asked together with `coverage` or `formal`, their runs and proof jobs join the test step's pool right after its longest test, so that the long runs of every step overlap. The tests of the Verilator check build then run on the coverage step's build of the default parameters and stand for their own coverage runs, so the design is compiled once under Verilator. The mutant step takes each test's result on clean RTL from the test step when that ran on the same sources. Every result line of the pool gives the wall and processor time of its run, which `build/test/NAME.status` also holds.
 
-The CI must end within 120 minutes on a two-core machine. The figures below are computed from the processor time of each part (a Verilator build, a test, a step), measured in single runs on a machine shared with other work, as the total divided by the cores plus the serial parts (the coverage report, the last mutant rows). The processor time of `make lint` is 169 s, of a default build test under the default simulator about 2.4 ms a cycle (`top_meter_rate`, 1,060 s), and of a Verilator build of the default parameters with coverage 985 s. One clean-clone run of `.ci/run` with an empty HOME, on this version before its last changes, took 4,274 s (71 minutes) on eight cores of a machine that also ran two synthesis runs and other tests, and 24,617 s of processor time, so a two-core machine needs at least 205 minutes.
+The CI must end within 120 minutes on a two-core machine. The figures below are computed from the processor time of each part (a Verilator build, a test, a step), measured in single runs on a machine shared with other work, as the total divided by the cores plus the serial parts (the coverage report, the last mutant rows). The processor time of `make lint` is 169 s, of a default build test under the default simulator about 2.4 ms a cycle (`top_meter_rate`, 1,060 s), and of a Verilator build of the default parameters with coverage 985 s. One clean-clone run of `.ci/run` with an empty HOME, on this version before its last changes, took 4,274 s (71 minutes) on eight cores of a machine that also ran two synthesis runs and other tests, and 24,617 s of processor time, so a two-core machine needs at least 205 minutes. A run on this version, while four layout flows and their equivalence checks shared the eight cores for its first hour, took 5,944 s and 32,310 s of processor time. In that run `top_meter_rate` and the proof job `ingress_arb-ports8` passed their wall-clock limits of 2,400 and 900 s and failed, and both passed when run again alone on the less loaded machine (`ingress_arb-ports8` in 333 s).
 
 | Command | Processor time | Eight cores | Two cores |
 | --- | --- | --- | --- |
 | `make lint test elab formal mutants` | about 11,500 s | about 30 min | about 100 min |
 | `make lint test elab coverage formal mutants` | 24,617 s, measured | 71 min, measured on a loaded machine | at least 205 min |
+| the same, this version, four layout flows sharing the machine | 32,310 s, measured | 99 min, measured | at least 269 min |
 
 With the coverage step a two-core machine passes the CI limit (doc/known_issues.rst, CI time on a two-core machine). Which tool runs each step, and the tool versions, are in tools/README.rst.
