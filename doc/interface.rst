@@ -74,15 +74,15 @@ Top-level ports
      - 8 per port
      - 25GMII transmit control
    * - ``s_axis_*``
-     - in
+     - in, ``tready`` out
      - 64-bit ``tdata``, 8-bit ``tkeep``, ``tlast``, ``tvalid``, ``tready``
      - host frames into the bridge
    * - ``m_axis_*``
-     - out
+     - out, ``tready`` in
      - as ``s_axis_*``
      - frames to the host
    * - ``s_axil_*``
-     - in
+     - in, except ``awready``, ``wready``, ``bvalid``, ``bresp``, ``arready``, ``rvalid``, ``rdata`` and ``rresp``, which are out
      - 16-bit address, 32-bit data
      - AXI4-Lite management subordinate with ``awprot``, ``arprot`` and ``wstrb``
    * - ``irq``
@@ -384,7 +384,7 @@ Global registers
      - ``BUILD``
      - RO
      - build
-     - 3:0 ports, 7:4 banks, 11:8 log2 stream table size, 15:12 log2 meter count, 21:16 recovery history, 31:24 log2 gate list depth
+     - 3:0 ports, 7:4 banks, 11:8 log2 stream table size, 15:12 log2 meter count rounded up, 21:16 recovery history, 31:24 log2 gate list depth rounded up
    * - ``0x0008``
      - ``STATUS``
      - RO
