@@ -21,7 +21,7 @@ Channel ``2p`` is the express MAC of port p, channel ``2p + 1`` its preemptable 
 Pipeline order of discards
 ==========================
 
-A frame carries every discard decided so far down the classification pipeline. Stages that read and later write a table (learning, the flow meters, and sequence recovery when it is added) skip the write for a frame that is already discarded. The recovery stage is placed after the meter's verdict, so a copy that a bad FCS, a closed gate or a red color drops never marks its sequence number as passed, and the good copy that follows is forwarded.
+A frame carries every discard decided so far down the classification pipeline. Stages that read and later write a table (learning, the flow meters and sequence recovery) skip the write for a frame that is already discarded. The recovery stage is placed after the meter's verdict, so a copy that a bad FCS, a closed gate or a red color drops never marks its sequence number as passed, and the good copy that follows is forwarded.
 
 Internal interfaces
 ===================
@@ -38,7 +38,7 @@ The ``eop`` beat of a network frame comes exactly 3 cycles (``RX_EOP_LATENCY``) 
 Frame handle (``nt_wr_done_if``)
 --------------------------------
 
-The buffer pulses ``valid[c]`` exactly 1 cycle after every ``eop`` beat of channel c, with the frame's handle: the first cell of each bank, the bank of the frame's first cell, the cell count and ``nobuf``. ``nobuf`` is set when the frame could not be stored whole, and a frame under 64 bytes carries zero cells. The data and links of every cell of the frame are written to the banks no later than 15 cycles after the pulse in the eight-port build and 11 cycles in the four-port build, while the receive lines keep the arrival rules under which this bound is proved (Shared buffer manager, Bank write slots).
+The buffer pulses ``valid[c]`` exactly 1 cycle after every ``eop`` beat of channel c, with the frame's handle: the first cell of each bank, the bank of the frame's first cell, the cell count and ``nobuf``. ``nobuf`` is set when the frame could not be stored whole, and a frame under 64 bytes carries zero cells. The data and links of every cell of the frame are written to the banks no later than 15 cycles after the pulse in the eight-port build and 12 cycles in the four-port build, while the receive lines keep the arrival rules under which this bound is proved (Shared buffer manager, Bank write slots).
 
 Ingress request (``nt_req_if``)
 -------------------------------
