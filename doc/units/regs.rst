@@ -97,6 +97,12 @@ Interrupts
      - any change of ``link_fault`` of a port that exists, in either direction
    * - 4
      - the rise of ``init_done``
+   * - 5, 6, 9, 11
+     - the stream gates, sequence recovery and the stream table, through the classification pipeline's ``irq_event``
+   * - 7, 8
+     - the egress gate lists, through the egress block's ``irq_event``
+   * - 10
+     - a change of any port's verify status, through the ports
 
 A status bit set by its source in the cycle in which software writes one to clear it stays set, so no event is lost. ``irq`` is a register loaded with the OR of the enabled status bits of the next cycle, so in every cycle it equals the OR of the enabled bits that ``IRQ_STATUS`` and ``IRQ_ENABLE`` hold.
 
