@@ -41,6 +41,7 @@ int main(int argc, char **argv) {
   tests.insert(tests.end(), nt::top_buffer_tests().begin(), nt::top_buffer_tests().end());
 
   tests.insert(tests.end(), nt::top_stream_bound_tests().begin(), nt::top_stream_bound_tests().end());
+  tests.insert(tests.end(), nt::top_protocol_model_tests().begin(), nt::top_protocol_model_tests().end());
   const nt::TopTest *test = nullptr;
   for (const nt::TopTest &entry : tests) {
     if (options.test == entry.name) test = &entry;

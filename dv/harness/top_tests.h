@@ -19,6 +19,7 @@ const std::vector<TopTest> &top_stream_tests();
 const std::vector<TopTest> &top_busy_bank_tests();
 const std::vector<TopTest> &top_tc_tests();
 const std::vector<TopTest> &top_buffer_tests();
+const std::vector<TopTest> &top_protocol_model_tests();
 
 const std::vector<TopTest> &top_stream_bound_tests();
 

@@ -406,6 +406,7 @@ void Model::pick(uint64_t cycle) {
   arbitration.max_wait = std::max(arbitration.max_wait, cycle - request.made);
   pending_--;
   stream.note_pick(cycle);
+  if (on_pick) on_pick(request.frame, cycle);
   decide(request.frame, cycle);
   if (buffer) buffer->verdict(request.frame.id);
 }

@@ -3,6 +3,7 @@
 #include <array>
 #include <cstdint>
 #include <deque>
+#include <functional>
 #include <string>
 #include <vector>
 
@@ -285,6 +286,9 @@ class Model {
     uint64_t max_wait = 0;
   };
   ArbitrationStats arbitration;
+
+  // called with every request the arbitration picks, before its decision
+  std::function<void(const RxFrame &, uint64_t)> on_pick;
 
   uint64_t counter(int port, int n) const { return counters_[port][n]; }
   void add_count(int port, int n, uint64_t amount = 1) { counters_[port][n] += amount; }

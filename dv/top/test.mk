@@ -176,6 +176,14 @@ $(eval $(call top_test,sched_gate_frame_end,default,sched_gate_frame_end,102,900
 $(eval $(call top_test,frer_wrap,default,frer_wrap,103,900))
 $(eval $(call top_test,reset_multicast,default,reset_multicast,104,2400))
 
+# cases of the protocol models: a respond after a verify timeout and to the last attempt, an express frame behind a
+# whole preemptable frame after a failed verification, mPackets lost on the line, and frames of one recovery
+# function picked one to five cycles apart
+$(eval $(call top_test,mm_verify_window,default,mm_verify_window,111,900))
+$(eval $(call top_test,mm_failed_express,default,mm_failed_express,112,900))
+$(eval $(call top_test,mm_lost_frame,default,mm_lost_frame,113,900))
+$(eval $(call top_test,frer_back_to_back,default,frer_back_to_back,114,900))
+
 # rewrite the scapy frame sets under dv/tests/cases/top
 TOP_VENV = $(TOP_BUILD)/venv
 .PHONY: top-frames
