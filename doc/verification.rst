@@ -188,13 +188,13 @@ Every frame leaving a port is matched against the model as before; a preemptable
      - With ``MM_CTRL.FAST_TIMER`` (a verify time of 2 units of 1,024 cycles), a lost verify followed by a respond to the second, and a partner that never answers until ``FAILED`` after three verify mPackets, each 2 to 3 units after the one before. A respond after ``FAILED`` is ignored, frames of the failed port leave whole, and clearing and setting ``PREEMPT_ENABLE`` restarts verification. The millisecond timer itself is not run.
      - Case 1: lost verify, partner that never answers
    * - ``top_mm_verify_window``
-     - With ``MM_CTRL.FAST_TIMER`` and a verify time of 2 units, the partner answers five ports at chosen cycles. On two ports the retry after the first verify is held back by 2,000-byte express frames from two other ports, which keep the line busy from before the earliest end of the timer to past the respond, and the respond ends 16 and 512 cycles after the latest end of the timer. On a third port the retry is held back by ``TX_ENABLE`` clear, ``VERIFYING`` is read 1,000 cycles after the latest end of the timer, and the respond ends 500 cycles later. Each of the three must reach ``SUCCEEDED`` with no verify mPacket sent ahead of the respond. A fourth port answers only the third verify, 32 cycles before the earliest end of its timer, and must reach ``SUCCEEDED`` after exactly three verify mPackets. The fifth port's respond ends 16 cycles after the latest end of the third timer, and the port must stay ``FAILED``. Every port that succeeded then cuts a 1,500-byte preemptable frame for an express frame.
+     - With ``MM_CTRL.FAST_TIMER`` and a verify time of 2 units, the partner answers five ports at chosen cycles. On two ports the retry after the first verify is held back by 2,000-byte express frames from two other ports, which keep the line busy from before the earliest end of the timer to past the respond, and the respond ends 16 and 512 cycles after the latest end of the timer. On a third port the retry is held back by ``TX_ENABLE`` clear, ``VERIFYING`` is read 1,000 cycles after the latest end of the timer, and the respond ends 500 cycles later. Each of the three must reach ``SUCCEEDED`` with no verify mPacket sent ahead of the respond. A fourth port answers only the third verify, 32 cycles before the earliest end of its timer, and must reach ``SUCCEEDED`` after exactly three verify mPackets. The fifth port's respond ends 16 cycles after the latest end of the third timer, and the port must stay ``FAILED``. Every port that succeeded then cuts a 1,500-byte preemptable frame for an express frame. Under both simulators every port reached the status expected, and by the end of the test the three ports whose retry was held back had sent no verify mPacket after the first, also with ``TX_ENABLE`` set again (``make test-top_mm_verify_window``).
      - Protocol model cases: respond after a verify timeout, respond to the last attempt and after it
    * - ``top_mm_failed_express``
-     - One port's partner never answers, so its verification ends ``FAILED``, and another port's partner answers. A 1,000-byte preemptable frame and a 64-byte express frame go to each port, the express frame's arrival moved 12 cycles later each time from before the preemptable frame's start to past its end. On the failed port every express frame enqueued while the preemptable frame is on the line must start 1 to 3 cycles after the preemptable frame's terminate, which is the gap of 9 to 15 bytes, and no SMD-S or SMD-C may be sent. On the other port the same express frames must start within 32 cycles of their enqueue (12 on an idle port plus the preemption delay of 20), and the preemptable frames must be cut.
+     - One port's partner never answers, so its verification ends ``FAILED``, and another port's partner answers. A 1,000-byte preemptable frame and a 64-byte express frame go to each port, the express frame's arrival moved 12 cycles later each time from before the preemptable frame's start to past its end. On the failed port every express frame enqueued while the preemptable frame is on the line must start 1 to 3 cycles after the preemptable frame's terminate, which is the gap of 9 to 15 bytes, and no SMD-S or SMD-C may be sent. On the other port the same express frames must start within 32 cycles of their enqueue (12 on an idle port plus the preemption delay of 20), and the preemptable frames must be cut. Under both simulators the 10 express frames enqueued during the preemptable frame on the failed port started 2 or 3 cycles after its terminate, after waits of up to 119 cycles, and on the other port 15 cycles after their enqueue, a preemption delay of 3 cycles (``make test-top_mm_failed_express``).
      - Protocol model case: an express frame after a failed verification waits for the whole preemptable frame
    * - ``top_mm_lost_frame``
-     - With verification disabled, the partner sends preemptable frames into one port and loses mPackets on the line, so its frame counts skip the frames lost: a frame of one mPacket lost whole, a frame cut in two whose fragments are both lost while the express frame between them arrives, a frame whose last fragment is lost and which then stays open for 3,000 cycles of idle and an express frame before the next start fragment, and a frame whose last fragment is lost followed by the continuations of a frame whose start fragment is lost. ``RX_FRAMES``, ``RX_FCS_ERR`` and counters 20 to 23 are read after each step and compared with the model, which takes a frame lost whole as never sent, counts the accepted continuation of a frame dropped later in ``MM_FRAG_RX``, and counts ``MM_ASSEMBLY_ERR`` when the next start or continuation arrives. A good frame follows each loss and must arrive.
+     - With verification disabled, the partner sends preemptable frames into one port and loses mPackets on the line, so its frame counts skip the frames lost: a frame of one mPacket lost whole, a frame cut in two whose fragments are both lost while the express frame between them arrives, a frame whose last fragment is lost and which then stays open for 3,000 cycles of idle and an express frame before the next start fragment, and a frame whose last fragment is lost followed by the continuations of a frame whose start fragment is lost. ``RX_FRAMES``, ``RX_FCS_ERR`` and counters 20 to 23 are read after each step and compared with the model, which takes a frame lost whole as never sent, counts the accepted continuation of a frame dropped later in ``MM_FRAG_RX``, and counts ``MM_ASSEMBLY_ERR`` when the next start or continuation arrives. A good frame follows each loss and must arrive. Under both simulators ``MM_ASSEMBLY_ERR`` and ``MM_SMD_ERR`` stayed at 0 through the frames lost whole and the 3,000 cycles of the open frame, ``MM_ASSEMBLY_ERR`` moved to 1 at the next start fragment, and to 2 with ``MM_SMD_ERR`` at 1 at the continuations that followed the second open frame (``make test-top_mm_lost_frame``).
      - Protocol model cases: a frame lost whole, a last fragment lost
    * - ``top_mm_rx_errors``
      - A wrong mCRC (the frame ends with ``RX_FCS_ERR`` and its continuations count ``MM_SMD_ERR``), a skipped fragment count, a missing start, another frame count, a wrong last FCS, a start fragment of 40 bytes (under the smallest), a new start while a frame is open, an unknown delimiter and a link fault received while a frame is open, each with good frames after it that must arrive.
@@ -323,7 +323,7 @@ Every test below runs on its own seed, checks every frame at every egress port a
      - A vector function of history 4 with a reset period of 10 ticks of 100 cycles on one path receives 65,532, 65,533, 65,535, 0, 2 and 5 to 8, so it sees 0 right after 65,535 and counts 65,534, 1, 3 and 4 as lost as they leave the history, after the wrap. A pause past the period resets it. Two paths then cross the wrap, each losing other numbers, with 65,535 and 2 lost on both, and a match function receives 65,534, 65,535 twice, 0 twice, 1, 65,535 and 2. The listener must hear each number once, in order on one path, and the passed, out-of-order, lost and resets counters of the vector function must equal counts worked out from the algorithm as well as the model's.
      - wrap at 65,535 with a loss and a reset timeout on one function; elimination across the wrap; match across the wrap
    * - ``top_frer_back_to_back``
-     - Three ports send frames of one stream whose terminates fall one to five cycles apart, so that the model picks them exactly that far apart, to a vector function of history 4, a vector function of the build's history with take-no-sequence, a match function, and an individual vector function ahead of a match sequence function. Each group of two or three frames is chosen so that a frame decided on the state from before the frame ahead of it would get another outcome or other counts: a duplicate of the first number after ``TakeAny`` and of a number just passed, three copies of one number, a skipped number and then its duplicate, two steps of ``history - 1`` (the second rogue on the old state), a tagless frame between a number and its duplicate, and, for the match function, the number before the last one passed. Every function is written again before each distance. Each frame's outcome is checked against the one the recovery rules give and against the model, and after each distance the states of the functions are read back and their counter rows compared. The test fails when two frames of a group are not picked exactly the planned distance apart. The picks are the model's, because the pipeline's picks are not visible at the ports.
+     - Three ports send frames of one stream whose terminates fall one to five cycles apart, so that the model picks them exactly that far apart, to a vector function of history 4, a vector function of the build's history with take-no-sequence, a match function, and an individual vector function ahead of a match sequence function. Each group of two or three frames is chosen so that a frame decided on the state from before the frame ahead of it would get another outcome or other counts: a duplicate of the first number after ``TakeAny`` and of a number just passed, three copies of one number, a skipped number and then its duplicate, two steps of ``history - 1`` (the second rogue on the old state), a tagless frame between a number and its duplicate, and, for the match function, the number before the last one passed. Every function is written again before each distance. Each frame's outcome is checked against the one the recovery rules give and against the model, and after each distance the states of the functions are read back and their counter rows compared. The test fails when two frames of a group are not picked exactly the planned distance apart. The picks are the model's, because the pipeline's picks are not visible at the ports. Under both simulators 23 pairs were picked at each distance, 25 frames passed and 15 were discarded at each, all as the rules give, and every state and row equalled the model's (``make test-top_frer_back_to_back``).
      - frames of one recovery function picked one to five cycles apart (protocol model case for one to three)
    * - ``top_stream_reset``
      - Reset in mid-traffic with every per-stream stage in use, reads and writes of the per-stream regions from the first cycle after reset, counter families reading zero during initialization, every table back to its initial state, then clean traffic with the counters from zero.

@@ -349,6 +349,10 @@ void test_mm_verify_window(Bench &bench) {
     if (count_logged(bench, port, 'C') == before)
       bench.error("port " + std::to_string(port) + ": preemptable frame not cut after verification succeeded");
   }
+  printf("verify mPackets in all after the cut frames:");
+  for (int port : {held_by_express, held_late, held_by_disable, last_attempt})
+    printf(" port %d %llu", port, static_cast<unsigned long long>(count_logged(bench, port, 'V')));
+  printf("\n");
   bench.finish(DRAIN_LIMIT);
 }
 
