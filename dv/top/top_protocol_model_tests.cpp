@@ -609,15 +609,14 @@ std::vector<RecoveryGroup> recovery_groups(int base) {
   for (int stream : {SHORT_VECTOR, LONG_VECTOR}) {
     int history = stream == SHORT_VECTOR ? SHORT_HISTORY : FRER_HISTORY;
     bool take_no_sequence = stream == LONG_VECTOR;
-    int b = base;
     // a duplicate of the first number after TakeAny, and of a number just passed
-    add(stream, {{b, true}, {b, false}});
-    add(stream, {{b + 1, true}, {b + 1, false}, {b + 1, false}});
+    add(stream, {{base, true}, {base, false}});
+    add(stream, {{base + 1, true}, {base + 1, false}, {base + 1, false}});
     // a skip and the number skipped, then a duplicate of that number from the history
-    add(stream, {{b + 3, true}, {b + 2, true}});
-    add(stream, {{b + 2, false}, {b + 4, true}});
+    add(stream, {{base + 3, true}, {base + 2, true}});
+    add(stream, {{base + 2, false}, {base + 4, true}});
     // a step of history - 1 twice: the second is rogue unless the first moved RecovSeqNum
-    int far = b + 4 + (history - 1);
+    int far = base + 4 + (history - 1);
     add(stream, {{far, true}, {far + history - 1, true}});
     // a tagless frame between a number and its duplicate changes nothing
     int last = far + history;
