@@ -121,6 +121,8 @@ The pipeline asks once a frame with the destination mask, each destination's cla
 
 A frame holds ``n_b = floor(n / NUM_BANKS)`` cells of bank b, plus one more when ``(b - b0) mod NUM_BANKS < n mod NUM_BANKS``. Every bank's share is a shift, a mask and a compare, computed in the request cycle. The bank limit is ``BANK_CELLS - (HEADROOM_CELLS >> log2(NUM_BANKS))``, with ``BANK_CELLS`` 16,384 in the eight-port build and 32,768 in the four-port build.
 
+The bank limit and the pool limit ``65,536 - HEADROOM_CELLS`` are registered from the configuration and floored at zero. A ``HEADROOM_CELLS`` above 65,536 puts the reference's limits below zero, and a limit of zero refuses every copy as well, because every frame holds at least one cell.
+
 A copy for port q and class c is admitted when ``desc_avail[q]`` is high, ``bank[b] + n_b`` is within the bank limit for every bank b, ``pool + n <= 65,536 - HEADROOM_CELLS``, and either
 
 * the reserved rule holds: ``queue[q][c] + n <= CLASS_MIN_CELLS[q][c]``, or
@@ -211,7 +213,7 @@ A read of cell ``req_cell[b]`` reads the bank's data RAM and link RAM in the req
 Verification
 ============
 
-The checkers in ``nt_buf_check``, ``nt_buf_write_check``, ``nt_buf_line_check``, ``nt_buf_bank_check``, ``nt_buf_free_check``, ``nt_buf_admit_check`` and ``nt_buf_headroom_check`` are bound by ``nt_buf_bind``. They check that every cell leaves its free list once and comes back once (a shadow bit a cell), that no count falls below zero or passes its limit, that the bank counts sum to the pool, that no bank's free list runs out while the headroom is at its minimum, that no FIFO or queue overflows, the handle one cycle after ``eop``, the read answer two cycles after its request, the arrival rules and the write bound, that a bank queue takes one cell a cycle, that a ``nobuf`` frame gets a drop verdict, and that each reader credits its own port.
+The checkers in ``nt_buf_check``, ``nt_buf_write_check``, ``nt_buf_line_check``, ``nt_buf_bank_check``, ``nt_buf_free_check``, ``nt_buf_admit_check`` and ``nt_buf_headroom_check`` are bound by ``nt_buf_bind``. They check that every cell leaves its free list once and comes back once (a shadow bit a cell), that no count falls below zero or passes its limit, that the bank counts sum to the pool, that the bank and pool limits follow ``HEADROOM_CELLS`` a cycle later, floored at zero, that no bank's free list runs out while the headroom is at its minimum, that no FIFO or queue overflows, the handle one cycle after ``eop``, the read answer two cycles after its request, the arrival rules and the write bound, that a bank queue takes one cell a cycle, that a ``nobuf`` frame gets a drop verdict, and that each reader credits its own port.
 
 The testbench ``tb_nt_buffer`` drives ``nt_buffer``'s interfaces directly. A behavioural pipeline picks each frame 16 to 40 cycles after ``eop``, one a cycle, oldest first and in channel order, asks for admission, and gives the verdict with the answer three cycles after the pick. It predicts every admission answer from its own counts, placing each frame's cells in its banks from the handle's first bank. A behavioural egress block reads every enqueued copy back through the bank read port, following the links, checks every byte, frees each cell on its last read and sends credits. It keeps the owner of every cell it has learned and fails when two live frames hold one cell. After each scenario the testbench checks that every cell is back in a free list or a spare, that every pending list is empty and that every count is zero. ``make test-buffer`` and ``make test-buffer4`` play every scenario below except stripe, each from reset:
 
@@ -245,6 +247,9 @@ The testbench ``tb_nt_buffer`` drives ``nt_buffer``'s interfaces directly. A beh
    * - banks
      - as random, with ``HEADROOM_CELLS`` at 64,001, so that the bank limits bind before the pool and the pool headroom check is not implied
      - as random, and at least one frame is refused by a bank limit
+   * - headroom
+     - frames of two to six cells from two channels and the host to one or two ports, with ``HEADROOM_CELLS`` stepped every 700 cycles through 65,534, 65,535, 65,536, 65,536 + ``NUM_BANKS`` - 1, 65,536 + ``NUM_BANKS``, 131,071, 65,536 - 4 x ``NUM_BANKS`` - 1 and 4,096
+     - every answer matches the prediction, every step makes requests, the steps from 65,535 to 131,071 admit no frame and the others admit some
    * - stripe (``make test-buffer_stripe`` only)
      - two-cell frames sent to two blocked ports by their first bank, one port released, then 60-cell frames to a third blocked port
      - every answer matches the prediction, at least one frame is refused by a bank limit and no frame is refused for lack of a cell (see Headroom)

@@ -84,8 +84,13 @@ module nt_buf_admit
       s0_class_max[q] <= cfg.port[q].class_max_cells[req_class[q]];
       s0_port_max[q]  <= cfg.port[q].port_max_cells;
     end
-    pool_limit_q  <= SUM_W'(cfg.pool_cells);
-    total_limit_q <= SUM_W'(POOL_CELLS) - SUM_W'(cfg.headroom_cells);
+    pool_limit_q <= SUM_W'(cfg.pool_cells);
+  end
+
+  // a headroom beyond the pool leaves a limit of zero rather than a wrapped one
+  always_ff @(posedge clk) begin
+    total_limit_q <= (SUM_W'(cfg.headroom_cells) < SUM_W'(POOL_CELLS)) ?
+        SUM_W'(POOL_CELLS) - SUM_W'(cfg.headroom_cells) : '0;
   end
 
   // stage 1: add the charges still in flight and decide each copy

@@ -48,7 +48,16 @@ module nt_buf_admit_bank
       s0_bank_cells[b] <= share;
       s0_bank_sum[b]   <= SUM_W'(bank_count[b]) + SUM_W'(share);
     end
-    bank_limit_q <= SUM_W'(BANK_CELLS) - SUM_W'(headroom_cells >> BANK_SHIFT);
+  end
+
+  // a share of the headroom beyond the bank leaves a limit of zero rather than a wrapped one, and
+  // zero refuses every request, since each has a cell in some bank
+  logic [SUM_W-1:0] bank_reserve;
+
+  assign bank_reserve = SUM_W'(headroom_cells >> BANK_SHIFT);
+
+  always_ff @(posedge clk) begin
+    bank_limit_q <= (bank_reserve < SUM_W'(BANK_CELLS)) ? SUM_W'(BANK_CELLS) - bank_reserve : '0;
   end
 
   // stage 1: add the shares still in flight, every bank within its limit

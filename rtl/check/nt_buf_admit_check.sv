@@ -8,6 +8,9 @@ module nt_buf_admit_check
 ) (
     input logic                                   clk,
     input logic                                   rst_n,
+    input logic       [         CELL_COUNT_W-1:0] headroom_cells,
+    input logic       [                SUM_W-1:0] total_limit_q,
+    input logic       [                SUM_W-1:0] bank_limit_q,
     input logic                                   req_valid,
     input port_mask_t                             req_dest,
     input logic                                   rsp_valid,
@@ -17,12 +20,12 @@ module nt_buf_admit_check
     input logic       [        FRAME_CELLS_W-1:0] s1_cells,
     input logic       [         CELL_COUNT_W-1:0] pool_count,
     input logic       [$clog2(NUM_PORTS/2+1)-1:0] freed_q,
-    input logic       [         CELL_COUNT_W-1:0] queue_count  [ MAX_DEST][NUM_CLASSES],
-    input logic       [         CELL_COUNT_W-1:0] port_count   [ MAX_DEST],
-    input logic       [         CELL_COUNT_W-1:0] queue_credit [ MAX_DEST][NUM_CLASSES],
-    input logic       [         CELL_COUNT_W-1:0] port_credit  [ MAX_DEST],
-    input logic       [         CELL_COUNT_W-1:0] bank_count   [NUM_BANKS],
-    input logic       [        FRAME_CELLS_W-1:0] s1_bank_cells[NUM_BANKS],
+    input logic       [         CELL_COUNT_W-1:0] queue_count   [ MAX_DEST][NUM_CLASSES],
+    input logic       [         CELL_COUNT_W-1:0] port_count    [ MAX_DEST],
+    input logic       [         CELL_COUNT_W-1:0] queue_credit  [ MAX_DEST][NUM_CLASSES],
+    input logic       [         CELL_COUNT_W-1:0] port_credit   [ MAX_DEST],
+    input logic       [         CELL_COUNT_W-1:0] bank_count    [NUM_BANKS],
+    input logic       [        FRAME_CELLS_W-1:0] s1_bank_cells [NUM_BANKS],
     input logic       [            NUM_BANKS-1:0] free_valid_q
 );
 
@@ -37,6 +40,25 @@ module nt_buf_admit_check
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> (rsp_admit & ~$past(
       req_dest, 2
   )) == '0);
+
+  // headroom limits a cycle after the headroom, zero where it passes the cells
+  function automatic int floor_limit(int cells, int reserve);
+    return (reserve < cells) ? cells - reserve : 0;
+  endfunction
+
+  int total_limit_expected;
+  int bank_limit_expected;
+
+  always_ff @(posedge clk) begin
+    total_limit_expected <= floor_limit(POOL_CELLS, int'(headroom_cells));
+    bank_limit_expected  <= floor_limit(POOL_CELLS / NUM_BANKS, int'(headroom_cells) / NUM_BANKS);
+  end
+
+  total_limit_floor :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(total_limit_q) == total_limit_expected);
+
+  bank_limit_floor :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(bank_limit_q) == bank_limit_expected);
 
   // no count falls below zero or rises past the buffer; the terms are summed in registers
   // so that each check sees the values of the cycle that updates the count

@@ -27,6 +27,9 @@ module tb_nt_buffer
   localparam int MIN_FRAGMENT_BEATS = 8;
   localparam int REQUEST_SPACING = 10;
   localparam int TIGHT_HEADROOM = 64001;
+  localparam int HEADROOM_STEPS = 8;
+  localparam int HEADROOM_STEP_CYCLES = 700;
+  localparam int HEADROOM_MAX_BYTES = 6 * CELL_BYTES;
 
   typedef enum int {
     SCEN_RANDOM,
@@ -35,7 +38,8 @@ module tb_nt_buffer
     SCEN_FLOOD,
     SCEN_LINE,
     SCEN_HOLD,
-    SCEN_STRIPE
+    SCEN_STRIPE,
+    SCEN_HEADROOM
   } scenario_e;
 
   typedef struct {
@@ -56,6 +60,7 @@ module tb_nt_buffer
   logic clk;
   logic rst_n;
   cfg_t cfg;
+  cfg_t dut_cfg;
   port_mask_t desc_avail;
 
   nt_rx_bus_if #(.N(NUM_CHANNELS)) rx ();
@@ -72,7 +77,7 @@ module tb_nt_buffer
   ) u_dut (
       .clk       (clk),
       .rst_n     (rst_n),
-      .cfg       (cfg),
+      .cfg       (dut_cfg),
       .rx        (rx.sink),
       .wr_done   (wr_done.source),
       .verdict   (verdict.sink),
@@ -129,6 +134,17 @@ module tb_nt_buffer
 
   // run settings
   scenario_e scenario;
+  // the headroom scenario steps HEADROOM_CELLS between cycles, so the step is written nonblocking
+  logic [CELL_COUNT_W-1:0] headroom_step;
+  int headroom_index;
+
+  always_comb begin
+    dut_cfg = cfg;
+    if (scenario == SCEN_HEADROOM) begin
+      dut_cfg.headroom_cells = headroom_step;
+    end
+  end
+
   bit full_rate_frees;
   bit tight_banks;
   // a bank that held its read in cycle c sees no free in cycle c + 3, as from the egress block
@@ -151,9 +167,32 @@ module tb_nt_buffer
   int max_imbalance;
   int max_write_wait;
   int late_verdicts;
+  int step_requests[HEADROOM_STEPS];
+  int step_admitted[HEADROOM_STEPS];
 
   function automatic bit port_present(int q);
     return q < NUM_PORTS || q == HOST_PORT;
+  endfunction
+
+  // headroom steps around the size of the buffer: a two-cell frame fits an empty buffer, the pool
+  // limit at one and at zero, the bank limit at zero and below, the largest field value, bank limits
+  // of a few cells, and the reset value
+  function automatic int headroom_of_step(int step);
+    case (step)
+      0: return TOTAL_CELLS - 2;
+      1: return TOTAL_CELLS - 1;
+      2: return TOTAL_CELLS;
+      3: return TOTAL_CELLS + NUM_BANKS - 1;
+      4: return TOTAL_CELLS + NUM_BANKS;
+      5: return (1 << CELL_COUNT_W) - 1;
+      6: return TOTAL_CELLS - 4 * NUM_BANKS - 1;
+      default: return 4096;
+    endcase
+  endfunction
+
+  // steps whose limits refuse every frame of two cells or more
+  function automatic bit step_refuses_all(int step);
+    return step >= 1 && step <= 5;
   endfunction
 
   function automatic logic [7:0] frame_byte(int id, int index);
@@ -225,6 +264,7 @@ module tb_nt_buffer
   int late_pool[2];
   int late_bank[2][NUM_BANKS];
   bit refused_by_bank[CLASSIFY_LATENCY+1];
+  int pick_step[CLASSIFY_LATENCY+1];
 
   // egress: queues of copies per port, one reader per port
   int egress_queue[MAX_DEST][$];
@@ -297,6 +337,16 @@ module tb_nt_buffer
           gap = line_gap(length);
         end
       end
+      SCEN_HEADROOM: begin
+        length = ($urandom_range(0, 1) == 0) ? QUALIFY_BYTES :
+            rand_range(QUALIFY_BYTES, HEADROOM_MAX_BYTES);
+        count = rand_range(1, 2);
+        for (int i = 0; i < count; i++) begin
+          q = rand_range(0, NUM_PORTS);
+          dest[(q==NUM_PORTS)?HOST_PORT : q] = 1'b1;
+        end
+        gap = line_gap(length) + rand_range(0, 40);
+      end
       SCEN_FLOOD: begin
         length = ($urandom_range(0, 3) == 0) ? rand_range(600, MAX_STORED) : rand_range(60, 300);
         dest   = '0;
@@ -344,6 +394,7 @@ module tb_nt_buffer
       SCEN_IMBALANCE: return c % 2 == 0 && (c < 2 * (NUM_PORTS - 2) || c == 2 * (NUM_PORTS - 1));
       SCEN_FLOOD: return c % 2 == 0;
       SCEN_HOLD: return c == 0;
+      SCEN_HEADROOM: return c == 0 || c == 2 || c == HOST_CHANNEL;
       SCEN_STRIPE:
       return c % 2 == 0 && c < HOST_CHANNEL &&
           (stripe_count[c] < STRIPE_SHORT_FRAMES || cycle >= STRIPE_LONG_START);
@@ -550,7 +601,7 @@ module tb_nt_buffer
 
   function automatic bit banks_within_limit(int id);
     int bank_limit;
-    bank_limit = BANK_CELLS - int'(cfg.headroom_cells) / NUM_BANKS;
+    bank_limit = BANK_CELLS - int'(dut_cfg.headroom_cells) / NUM_BANKS;
     for (int b = 0; b < NUM_BANKS; b++) begin
       if (model_bank[b] + late_bank[0][b] + late_bank[1][b] + bank_cells(id, b) > bank_limit) begin
         return 1'b0;
@@ -568,7 +619,7 @@ module tb_nt_buffer
     result = '0;
     n = frames[id].cells;
     pool = model_pool + late_pool[0] + late_pool[1] + n;
-    total_limit = TOTAL_CELLS - int'(cfg.headroom_cells);
+    total_limit = TOTAL_CELLS - int'(dut_cfg.headroom_cells);
     banks_ok = banks_within_limit(id);
     for (int q = 0; q < MAX_DEST; q++) begin
       int c;
@@ -633,6 +684,10 @@ module tb_nt_buffer
       end else if (admit.rsp_valid) begin
         fail("admission answer without a request");
       end
+      if (scenario == SCEN_HEADROOM && pick_admit[CLASSIFY_LATENCY]) begin
+        step_requests[pick_step[CLASSIFY_LATENCY]]++;
+        step_admitted[pick_step[CLASSIFY_LATENCY]] += (admitted != '0) ? 1 : 0;
+      end
       frames[id].copies = $countones(admitted);
       if (cycle - frames[id].eop_cycle > VERDICT_LIMIT) begin
         late_verdicts++;
@@ -663,6 +718,7 @@ module tb_nt_buffer
       pick_admit[s] = pick_admit[s-1];
       expect_admit[s] = expect_admit[s-1];
       refused_by_bank[s] = refused_by_bank[s-1];
+      pick_step[s] = pick_step[s-1];
     end
 
     // predict the pick of the last cycle, whose answer uses this cycle's descriptors
@@ -673,6 +729,7 @@ module tb_nt_buffer
       expected = predict_admit(id) & desc_next;
       expect_admit[1] = expected;
       refused_by_bank[1] = !banks_within_limit(id);
+      pick_step[1] = headroom_index;
       for (int q = 0; q < MAX_DEST; q++) begin
         if (expected[q]) begin
           model_queue[q][frames[id].tclass[q]] += frames[id].cells;
@@ -969,6 +1026,12 @@ module tb_nt_buffer
         desc_next[2] = !(cycle > run_cycles / 4 && cycle < run_cycles / 2);
         desc_next[0] = !(cycle > run_cycles / 8 && cycle < run_cycles / 4);
       end
+      SCEN_HEADROOM: begin
+        if (cycle % HEADROOM_STEP_CYCLES == 0 && cycle / HEADROOM_STEP_CYCLES < HEADROOM_STEPS) begin
+          headroom_index <= cycle / HEADROOM_STEP_CYCLES;
+          headroom_step  <= CELL_COUNT_W'(headroom_of_step(cycle / HEADROOM_STEP_CYCLES));
+        end
+      end
       SCEN_RANDOM: begin
         if (cycle % 4000 == 0) begin
           for (int q = 0; q < MAX_DEST; q++) begin
@@ -992,6 +1055,8 @@ module tb_nt_buffer
     cfg = '0;
     cfg.pool_cells = CELL_COUNT_W'(61440);
     cfg.headroom_cells = CELL_COUNT_W'(4096);
+    headroom_index <= 0;
+    headroom_step  <= CELL_COUNT_W'(headroom_of_step(0));
     for (int q = 0; q < MAX_DEST; q++) begin
       cfg.port[q].port_max_cells = CELL_COUNT_W'(TOTAL_CELLS);
       for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -1185,6 +1250,10 @@ module tb_nt_buffer
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       stripe_count[c] = 0;
     end
+    for (int step = 0; step < HEADROOM_STEPS; step++) begin
+      step_requests[step] = 0;
+      step_admitted[step] = 0;
+    end
   endtask
 
   function automatic int longest_return_wait();
@@ -1197,6 +1266,23 @@ module tb_nt_buffer
     return longest;
   endfunction
 
+  // every step made requests; the steps past the buffer admitted none, the others some
+  task automatic check_headroom_steps();
+    for (int step = 0; step < HEADROOM_STEPS; step++) begin
+      int headroom;
+      headroom = headroom_of_step(step);
+      $display("  HEADROOM_CELLS %0d: %0d requests, %0d admitted", headroom, step_requests[step],
+               step_admitted[step]);
+      if (step_requests[step] == 0) begin
+        fail($sformatf("no request with HEADROOM_CELLS %0d", headroom));
+      end else if (step_refuses_all(step) && step_admitted[step] != 0) begin
+        fail($sformatf("%0d admitted with HEADROOM_CELLS %0d", step_admitted[step], headroom));
+      end else if (!step_refuses_all(step) && step_admitted[step] == 0) begin
+        fail($sformatf("no frame admitted with HEADROOM_CELLS %0d", headroom));
+      end
+    end
+  endtask
+
   task automatic run_scenario(string name, int cycles);
     case (name)
       "align": scenario = SCEN_ALIGN;
@@ -1205,6 +1291,7 @@ module tb_nt_buffer
       "flood": scenario = SCEN_FLOOD;
       "hold": scenario = SCEN_HOLD;
       "stripe": scenario = SCEN_STRIPE;
+      "headroom": scenario = SCEN_HEADROOM;
       default: scenario = SCEN_RANDOM;
     endcase
     full_rate_frees = name == "frees";
@@ -1303,6 +1390,9 @@ module tb_nt_buffer
     if ((scenario == SCEN_STRIPE || tight_banks) && bank_refused == 0) begin
       fail("no frame was refused by a bank limit");
     end
+    if (scenario == SCEN_HEADROOM) begin
+      check_headroom_steps();
+    end
     $display("scenario %s, %0d ports: %0d frames, %0d no buffer, %0d enqueued, %0d dropped,", name,
              NUM_PORTS, frames_sent, frames_nobuf, frames_enqueued, frames_dropped);
     $display("  %0d frames with refused copies (%0d by a bank limit), %0d copies read,",
@@ -1338,6 +1428,7 @@ module tb_nt_buffer
       run_scenario("hold", RUN_CYCLES);
       run_scenario("frees", RUN_CYCLES);
       run_scenario("banks", RUN_CYCLES);
+      run_scenario("headroom", HEADROOM_STEPS * HEADROOM_STEP_CYCLES);
     end
     if (failed_scenarios != 0) begin
       $fatal(1, "FAIL: %0d scenarios", failed_scenarios);
