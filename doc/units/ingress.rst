@@ -223,7 +223,7 @@ The first two words of a transfer are the prefix. Word 0 gives the host header, 
      - ``RX_OVERSIZE``
      - ``RX_OVERSIZE``
 
-The limit is ``MAX_FRAME`` of port 8 less the FCS, because the host sends no FCS. It is registered from the port's configuration and is 1,996 bytes at reset. An oversize frame stops being passed at the word that takes it over the limit. That word is held and passed as the eop beat 3 cycles after ``tlast`` is accepted, and the words between are dropped. Counter events leave with the eop beat.
+The limit is ``MAX_FRAME`` of port 8 less the FCS, because the host sends no FCS, and zero for a ``MAX_FRAME`` under 4. A frame over the limit is oversize even when it is shorter than 60 bytes, as on the network ports. Only a ``MAX_FRAME`` under 64 allows such a frame, and every frame with a byte after its prefix is then counted in ``RX_OVERSIZE``. The limit is registered from the port's configuration and is 1,996 bytes at reset. An oversize frame stops being passed at the word that takes it over the limit. That word is held and passed as the eop beat 3 cycles after ``tlast`` is accepted, and the words between are dropped. A first frame word that passes the limit is passed alone, as a beat with both ``sop`` and ``eop`` and the frame's timestamp. Counter events leave with the eop beat.
 
 Toward the host
 ---------------
@@ -252,6 +252,6 @@ Verification
      - every request of 17 (or 9) channels with random frames, runts, gaps and arbiter picks, its exact cycle and ``arrival``, with a reset in mid-traffic; picks are rare in every other phase of 2,000 cycles, so the queues fill, and a full queue is always picked from before it could be written
    * - host
      - ``make test-host``
-     - both host streams with random gaps on ``s_axis`` and random ``m_axis_tready``, prefix fields, receive timing, runts, oversize frames and the port 8 counters, a reset in mid-traffic and traffic waiting at the port from the first cycle after it
+     - both host streams with random gaps on ``s_axis`` and random ``m_axis_tready``, prefix fields, receive timing, runts, oversize frames and the port 8 counters, frames of 60 and 100 bytes and runts with ``MAX_FRAME`` 0 to 4 and 64, a reset in mid-traffic and traffic waiting at the port from the first cycle after it
 
 The parser's frames come from ``dv/tests/cases/parser/gen_parser_frames.py``, which writes ``parser_frames.txt`` with the expected fields and ``parser_frames.pcap`` with the whole frames. The expected values are scapy's field values. The script reads the PTP two-step flag from the flag bits as they are on the wire, because scapy's names for the two flag octets are swapped.

@@ -25,12 +25,14 @@ module nt_host_port
   localparam int RX_DELAY = 3;
   localparam int COUNT_W = LEN_W + 1;
 
-  // the host sends no FCS, so its limit is the port's maximum less four bytes
+  // the host sends no FCS, so its limit is the port's maximum less four bytes, floored at zero
   logic [COUNT_W-1:0] max_host_bytes;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       max_host_bytes <= COUNT_W'(DEFAULT_MAX_FRAME - FCS_BYTES);
+    end else if (cfg.max_frame < LEN_W'(FCS_BYTES)) begin
+      max_host_bytes <= '0;
     end else begin
       max_host_bytes <= COUNT_W'(cfg.max_frame) - COUNT_W'(FCS_BYTES);
     end
@@ -79,6 +81,9 @@ module nt_host_port
   logic      [        63:0] held_data;
   logic      [         7:0] held_keep;
   logic      [   LEN_W-1:0] held_length;
+  logic                     held_sop;
+  ptp_time_t                held_ts;
+  elapsed_t                 held_elapsed;
   logic                     stage_in_valid;
   logic                     stage_in_runt_only;
   rx_stage_t                stage_in;
@@ -120,10 +125,11 @@ module nt_host_port
           if (s_axis_tlast) begin
             stage_in_valid = 1'b1;
             stage_in.eop   = 1'b1;
-            if (frame_bytes_next < COUNT_W'(MIN_HOST_BYTES)) begin
-              stage_in.status.err = RX_RUNT;
-            end else if (frame_bytes_next > max_host_bytes) begin
+            // oversize before runt, as on the network ports, which only a MAX_FRAME under 64 shows
+            if (frame_bytes_next > max_host_bytes) begin
               stage_in.status.err = RX_OVERSIZE;
+            end else if (frame_bytes_next < COUNT_W'(MIN_HOST_BYTES)) begin
+              stage_in.status.err = RX_RUNT;
             end else begin
               stage_in.status.err = RX_OK;
             end
@@ -137,7 +143,10 @@ module nt_host_port
           if (s_axis_tlast) begin
             stage_in_valid = 1'b1;
             stage_in.eop = 1'b1;
-            stage_in.sop = 1'b0;
+            // a first word over the limit is the frame's only beat, so it keeps its sop and time
+            stage_in.sop = held_sop;
+            stage_in.ts = held_ts;
+            stage_in.elapsed = held_elapsed;
             stage_in.data = held_data;
             stage_in.keep = held_keep;
             stage_in.status.err = RX_OVERSIZE;
@@ -153,6 +162,7 @@ module nt_host_port
       in_state <= IN_PREFIX0;
       frame_bytes <= '0;
       first_word <= 1'b0;
+      held_sop <= 1'b0;
     end else if (accept) begin
       unique case (in_state)
         IN_PREFIX0: begin
@@ -172,6 +182,7 @@ module nt_host_port
             in_state <= IN_PREFIX0;
           end else if (frame_bytes_next > max_host_bytes) begin
             in_state <= IN_DISCARD;
+            held_sop <= first_word;
           end
         end
 
@@ -194,9 +205,11 @@ module nt_host_port
     end
     if (accept && in_state == IN_FRAME && !s_axis_tlast
         && frame_bytes_next > max_host_bytes) begin
-      held_data   <= s_axis_tdata;
-      held_keep   <= s_axis_tkeep;
+      held_data <= s_axis_tdata;
+      held_keep <= s_axis_tkeep;
       held_length <= frame_bytes_next[LEN_W-1:0];
+      held_ts <= time_in.now;
+      held_elapsed <= time_in.elapsed;
     end
   end
 

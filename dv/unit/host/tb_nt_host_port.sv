@@ -52,9 +52,12 @@ module tb_nt_host_port;
 
   nt_host_bind binds ();
 
+  // MAX_FRAME of port 8, changed only while no transfer is in flight
+  logic [LEN_W-1:0] max_frame;
+
   always_comb begin
     host_cfg = '0;
-    host_cfg.max_frame = LEN_W'(DEFAULT_MAX_FRAME);
+    host_cfg.max_frame = max_frame;
   end
 
   initial begin
@@ -120,11 +123,13 @@ module tb_nt_host_port;
   endfunction
 
   task automatic queue_host_frame();
-    int length;
+    queue_host_bytes(pick_host_length());
+  endtask
+
+  task automatic queue_host_bytes(input int length);
     int num_words;
     axis_word_t word;
 
-    length = pick_host_length();
     word.data = random_word();
     word.keep = 8'hFF;
     word.last = 1'b0;
@@ -187,6 +192,11 @@ module tb_nt_host_port;
   int expect_rx_runt;
   int expect_rx_oversize;
 
+  // the limit of the interface reference, below zero for a MAX_FRAME under four
+  function automatic int max_host_bytes();
+    return int'(max_frame) - FCS_BYTES;
+  endfunction
+
   task automatic model_accept(input axis_word_t word);
     rx_beat_t beat;
     beat.cycle = cycle + RX_DELAY;
@@ -225,12 +235,12 @@ module tb_nt_host_port;
         model_bytes += $countones(word.keep);
         beat.status.length = LEN_W'(model_bytes);
         if (word.last) begin
-          if (model_bytes < MIN_HOST_BYTES) begin
-            beat.status.err = RX_RUNT;
-            expect_rx_runt++;
-          end else if (model_bytes > MAX_HOST_BYTES) begin
+          if (model_bytes > max_host_bytes()) begin
             beat.status.err = RX_OVERSIZE;
             expect_rx_oversize++;
+          end else if (model_bytes < MIN_HOST_BYTES) begin
+            beat.status.err = RX_RUNT;
+            expect_rx_runt++;
           end else begin
             beat.status.err = RX_OK;
             expect_rx_frames++;
@@ -238,7 +248,7 @@ module tb_nt_host_port;
           end
           rx_expected.push_back(beat);
           model_state = MODEL_PREFIX0;
-        end else if (model_bytes > MAX_HOST_BYTES) begin
+        end else if (model_bytes > max_host_bytes()) begin
           model_held = beat;
           model_held.eop = 1'b1;
           model_held.status.err = RX_OVERSIZE;
@@ -540,9 +550,47 @@ module tb_nt_host_port;
     clear_totals();
   endtask
 
+  // frames of 60 and 100 bytes, two runts and a prefix alone under a small MAX_FRAME, with the
+  // counts the reference gives, oversize before runt
+  task automatic run_limit_phase(input int limit, input int good, input int oversize,
+                                 input int runt);
+    string phase;
+    phase = $sformatf("MAX_FRAME %0d", limit);
+    @(negedge clk);
+    max_frame <= LEN_W'(limit);
+    repeat (2) @(posedge clk);
+    s_gap_percent = 20;
+    queue_host_bytes(MIN_HOST_BYTES);
+    queue_host_bytes(100);
+    queue_host_bytes(8);
+    queue_host_bytes(30);
+    queue_host_bytes(0);
+    while (s_words.size() != 0) @(posedge clk);
+    repeat (10) @(posedge clk);
+    if (rx_expected.size() != 0)
+      fail($sformatf("%s: %0d receive beats missing", phase, rx_expected.size()));
+    if (seen_rx_frames != good || seen_rx_oversize != oversize || seen_rx_runt != runt)
+      fail($sformatf(
+           "%s: %0d good, %0d oversize, %0d runt, expected %0d, %0d, %0d",
+           phase,
+           seen_rx_frames,
+           seen_rx_oversize,
+           seen_rx_runt,
+           good,
+           oversize,
+           runt
+           ));
+    check_totals(phase);
+    clear_totals();
+    @(negedge clk);
+    max_frame <= LEN_W'(DEFAULT_MAX_FRAME);
+    repeat (2) @(posedge clk);
+  endtask
+
   initial begin
     rst_n = 1'b0;
     init_done = 1'b0;
+    max_frame <= LEN_W'(DEFAULT_MAX_FRAME);
     traffic_on = 1'b1;
     clear_traffic();
     clear_totals();
@@ -569,6 +617,12 @@ module tb_nt_host_port;
     run_phase("full rate", 0, 100, 0);
     run_phase("gaps and back-pressure", 40, 50, 30);
     run_phase("heavy back-pressure", 10, 15, 0);
+    run_limit_phase(0, 0, 4, 1);
+    run_limit_phase(1, 0, 4, 1);
+    run_limit_phase(2, 0, 4, 1);
+    run_limit_phase(3, 0, 4, 1);
+    run_limit_phase(4, 0, 4, 1);
+    run_limit_phase(MIN_HOST_BYTES + FCS_BYTES, 1, 1, 3);
 
     // reset in mid-traffic, then traffic from the first cycle after it
     for (int i = 0; i < 40; i++) begin
