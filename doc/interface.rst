@@ -240,7 +240,7 @@ The host is internal port 8. Frames cross the two AXI4-Stream ports with a prefi
      -
      - ignored
 
-A host frame is 60 to ``MAX_FRAME - 4`` bytes of port 8 after its prefix. A shorter one, or a transfer whose ``tlast`` comes within the prefix, is discarded and counted in ``RX_RUNT`` of port 8, and a longer one in ``RX_OVERSIZE``. The ingress timestamp of a host frame is the time of the cycle in which its first word after the prefix is accepted. A frame with a directed mask goes to those ports, limited to the ports that exist, without VLAN rules, learning or table lookup, and leaves every port as the host wrote it. Its class is the one in the prefix or, without it, the class of its priority. A frame without a directed mask is forwarded as though received on port 8.
+A host frame is 60 to ``MAX_FRAME - 4`` bytes of port 8 after its prefix. A shorter one, or a transfer whose ``tlast`` comes within the prefix, is discarded and counted in ``RX_RUNT`` of port 8, and a longer one in ``RX_OVERSIZE``. With a ``MAX_FRAME`` below 64 a frame that is both short and long counts as oversize, as on the network ports, while a transfer that ends within its prefix is always a runt. The ingress timestamp of a host frame is the time of the cycle in which its first word after the prefix is accepted. A frame with a directed mask goes to those ports, limited to the ports that exist, without VLAN rules, learning or table lookup, and leaves every port as the host wrote it. Its class is the one in the prefix or, without it, the class of its priority. A frame without a directed mask is forwarded as though received on port 8.
 
 ``s_axis_tready`` is low while the host channel cannot take a word, and during reset and initialization. The host's egress queues hold frames while ``m_axis_tready`` is low; only the admission thresholds drop frames toward the host. An egress timestamp request is answered, when the frame starts on each port it leaves, by an entry in the transmit timestamp FIFO (``TXTS_*`` registers) holding the tag, the port and the egress timestamp.
 

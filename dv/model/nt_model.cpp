@@ -305,6 +305,8 @@ uint32_t Model::register_value(uint32_t address) const {
 int Model::rx_error(const RxFrame &frame) const {
   if (frame.port == HOST_PORT) {
     uint32_t length = static_cast<uint32_t>(frame.data.size());
+    // a transfer that ends within its prefix is a runt whatever MAX_FRAME holds
+    if (length == 0) return RX_RUNT;
     if (length + 4 > ports_[HOST_PORT].max_frame) return RX_OVERSIZE;
     if (length < MIN_STORED_LENGTH) return RX_RUNT;
     return -1;
