@@ -294,7 +294,7 @@ A cell of a copy with ``copies`` equal to 1 is freed when that copy's read count
 
 A read counts only the readers whose frame had started at the grant (section Start permit). The cells that a frame read before its start reach the count through the channel's FIFO of 16 entries (``nt_egress_defer``), at most two a cycle as the editor releases them. Each bank takes one of them in a cycle whose bank read counts no reader and that follows no held bank cycle, the lowest channel first, so the count pipeline and the buffer's free port see at most one count a cycle, and the free port's slot after a held cycle stays free for a return. A frame's sop is loaded only while its channel's FIFO holds at most 8 entries, and a frame reads at most 8 cells before its start (the ring) and releases nothing else before the next sop, so the FIFO never overflows. Every cell is counted once for every copy, by a read or through the FIFO, so the counts and frees are those of a read-time count, and only a little later.
 
-After reset every count RAM is cleared, one entry a cycle. No bank read is granted until the clear ends, and ``clear_done`` rises after 16,384 cycles in the eight-port build and 32,768 in the four-port build, within the ``INIT_CYCLES`` figure of the interface reference.
+After reset every count RAM is cleared a row of its tiles at a time, so the same row of every 128-entry tile is written in one cycle (the ``write_all_tiles`` input of ``nt_ram_1r1w``). No bank read is granted until the clear ends, and ``clear_done`` rises after 128 cycles in every build, within the ``INIT_CYCLES`` figure of the interface reference.
 
 Editor
 ======

@@ -55,26 +55,28 @@ module nt_buf_bank
       .DEPTH(BANK_CELLS),
       .WIDTH(CELL_BITS)
   ) u_data (
-      .clk         (clk),
-      .write_enable(data_write),
-      .write_addr  (data_addr),
-      .write_data  (data_in),
-      .read_enable (read_valid),
-      .read_addr   (read_cell),
-      .read_data   (data_out)
+      .clk            (clk),
+      .write_enable   (data_write),
+      .write_addr     (data_addr),
+      .write_data     (data_in),
+      .write_all_tiles(1'b0),
+      .read_enable    (read_valid),
+      .read_addr      (read_cell),
+      .read_data      (data_out)
   );
 
   nt_ram_1r1w #(
       .DEPTH(BANK_CELLS),
       .WIDTH(BANK_CELL_W)
   ) u_link (
-      .clk         (clk),
-      .write_enable(link_write),
-      .write_addr  (link_addr),
-      .write_data  (link_in),
-      .read_enable (read_valid),
-      .read_addr   (read_cell),
-      .read_data   (link_out)
+      .clk            (clk),
+      .write_enable   (link_write),
+      .write_addr     (link_addr),
+      .write_data     (link_in),
+      .write_all_tiles(1'b0),
+      .read_enable    (read_valid),
+      .read_addr      (read_cell),
+      .read_data      (link_out)
   );
 
   always_ff @(posedge clk) begin

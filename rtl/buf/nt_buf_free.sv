@@ -121,13 +121,14 @@ module nt_buf_free
       .DEPTH(BANK_CELLS),
       .WIDTH(BANK_CELL_W)
   ) u_fifo_ram (
-      .clk         (clk),
-      .write_enable(push),
-      .write_addr  (ram_write_q),
-      .write_data  (push_cell[BANK_CELL_W-1:0]),
-      .read_enable (read_issue),
-      .read_addr   (ram_read_q),
-      .read_data   (ram_read_data)
+      .clk            (clk),
+      .write_enable   (push),
+      .write_addr     (ram_write_q),
+      .write_data     (push_cell[BANK_CELL_W-1:0]),
+      .write_all_tiles(1'b0),
+      .read_enable    (read_issue),
+      .read_addr      (ram_read_q),
+      .read_data      (ram_read_data)
   );
 
   nt_fifo #(

@@ -531,13 +531,14 @@ module nt_buf_write
       .DEPTH(PENDING_DEPTH),
       .WIDTH(PEND_ENTRY_W)
   ) u_pending (
-      .clk         (clk),
-      .write_enable(pend_store),
-      .write_addr  (pend_store_addr),
-      .write_data  (pend_store_entry),
-      .read_enable (read_issue),
-      .read_addr   (pend_read_q[PEND_PTR_W-1:0]),
-      .read_data   (pend_read_entry)
+      .clk            (clk),
+      .write_enable   (pend_store),
+      .write_addr     (pend_store_addr),
+      .write_data     (pend_store_entry),
+      .write_all_tiles(1'b0),
+      .read_enable    (read_issue),
+      .read_addr      (pend_read_q[PEND_PTR_W-1:0]),
+      .read_data      (pend_read_entry)
   );
 
   nt_fifo #(

@@ -7,6 +7,7 @@ module nt_ram_1r1w #(
     input  logic              write_enable,
     input  logic [ADDR_W-1:0] write_addr,
     input  logic [ WIDTH-1:0] write_data,
+    input  logic              write_all_tiles,
     input  logic              read_enable,
     input  logic [ADDR_W-1:0] read_addr,
     output logic [ WIDTH-1:0] read_data
@@ -26,8 +27,15 @@ module nt_ram_1r1w #(
     // a read of the address written in the same cycle returns the old contents
     logic [WIDTH-1:0] mem[DEPTH];
 
+    // with write_all_tiles, every entry in the addressed row of the tile mapping is written
     always_ff @(posedge clk) begin
-      if (write_enable) begin
+      if (write_enable && write_all_tiles) begin
+        for (int index = 0; index < DEPTH; index++) begin
+          if (TILE_ADDR_W'(index) == TILE_ADDR_W'(write_addr)) begin
+            mem[index] <= write_data;
+          end
+        end
+      end else if (write_enable) begin
         mem[write_addr] <= write_data;
       end
     end
@@ -83,7 +91,7 @@ module nt_ram_1r1w #(
             .ren_in   (read_enable && read_row == ROW_W'(row)),
             .raddr_in (tile_read_addr),
             .rdata_out(row_data[row][column*TILE_WIDTH+:TILE_WIDTH]),
-            .wen_in   (write_enable && write_row == ROW_W'(row)),
+            .wen_in   (write_enable && (write_all_tiles || write_row == ROW_W'(row))),
             .waddr_in (tile_write_addr),
             .wdata_in (write_wide[column*TILE_WIDTH+:TILE_WIDTH]),
             .wmask_in ({TILE_WIDTH{1'b1}})

@@ -51,13 +51,14 @@ module nt_egress_desc_free
       .DEPTH(DESC_PER_PORT),
       .WIDTH(DESC_W)
   ) u_free_ram (
-      .clk         (clk),
-      .write_enable(ram_write),
-      .write_addr  (ram_write_ptr),
-      .write_data  (release_index),
-      .read_enable (ram_read),
-      .read_addr   (ram_read_ptr),
-      .read_data   (ram_read_data)
+      .clk            (clk),
+      .write_enable   (ram_write),
+      .write_addr     (ram_write_ptr),
+      .write_data     (release_index),
+      .write_all_tiles(1'b0),
+      .read_enable    (ram_read),
+      .read_addr      (ram_read_ptr),
+      .read_data      (ram_read_data)
   );
 
   always_ff @(posedge clk) begin

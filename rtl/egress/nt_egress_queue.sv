@@ -90,26 +90,28 @@ module nt_egress_queue
       .DEPTH(DESC_PER_PORT),
       .WIDTH(DESC_BITS)
   ) u_desc_ram (
-      .clk         (clk),
-      .write_enable(enq_write),
-      .write_addr  (alloc_index),
-      .write_data  (enq_desc),
-      .read_enable (pop_valid),
-      .read_addr   (pop_index),
-      .read_data   (pop_desc)
+      .clk            (clk),
+      .write_enable   (enq_write),
+      .write_addr     (alloc_index),
+      .write_data     (enq_desc),
+      .write_all_tiles(1'b0),
+      .read_enable    (pop_valid),
+      .read_addr      (pop_index),
+      .read_data      (pop_desc)
   );
 
   nt_ram_1r1w #(
       .DEPTH(DESC_PER_PORT),
       .WIDTH(DESC_W + DUR_W)
   ) u_link_ram (
-      .clk         (clk),
-      .write_enable(enq_write && tail_live[enq_class]),
-      .write_addr  (tail[enq_class]),
-      .write_data  ({alloc_index, enq_duration}),
-      .read_enable (pop_valid),
-      .read_addr   (pop_index),
-      .read_data   ({link_read_data, link_read_duration})
+      .clk            (clk),
+      .write_enable   (enq_write && tail_live[enq_class]),
+      .write_addr     (tail[enq_class]),
+      .write_data     ({alloc_index, enq_duration}),
+      .write_all_tiles(1'b0),
+      .read_enable    (pop_valid),
+      .read_addr      (pop_index),
+      .read_data      ({link_read_data, link_read_duration})
   );
 
   // An enqueue to a class of one frame writes the link entry that a pop of that class reads in

@@ -16,7 +16,9 @@ module nt_egress_read_count
     output logic                     clear_done
 );
 
-  // post-reset clear
+  // post-reset clear, one row of every tile a cycle
+  localparam int CLEAR_ROWS = (CELLS_PER_BANK < 128) ? CELLS_PER_BANK : 128;
+
   logic [ADDR_W-1:0] clear_addr;
 
   always_ff @(posedge clk) begin
@@ -25,7 +27,7 @@ module nt_egress_read_count
       clear_done <= 1'b0;
     end else if (!clear_done) begin
       clear_addr <= clear_addr + 1'b1;
-      if (clear_addr == ADDR_W'(CELLS_PER_BANK - 1)) begin
+      if (clear_addr == ADDR_W'(CLEAR_ROWS - 1)) begin
         clear_done <= 1'b1;
       end
     end
@@ -98,13 +100,14 @@ module nt_egress_read_count
       .DEPTH(CELLS_PER_BANK),
       .WIDTH(READ_COUNT_W)
   ) u_count_ram (
-      .clk         (clk),
-      .write_enable(update_valid || !clear_done),
-      .write_addr  (clear_done ? update_addr : clear_addr),
-      .write_data  (clear_done ? update_data : '0),
-      .read_enable (multi_read),
-      .read_addr   (ADDR_W'(read_cell)),
-      .read_data   (count_read_data)
+      .clk            (clk),
+      .write_enable   (update_valid || !clear_done),
+      .write_addr     (clear_done ? update_addr : clear_addr),
+      .write_data     (clear_done ? update_data : '0),
+      .write_all_tiles(!clear_done),
+      .read_enable    (multi_read),
+      .read_addr      (ADDR_W'(read_cell)),
+      .read_data      (count_read_data)
   );
 
   // stage 3: free with the read response

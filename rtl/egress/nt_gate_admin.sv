@@ -50,13 +50,14 @@ module nt_gate_admin
       .DEPTH(GCL_DEPTH),
       .WIDTH(ENTRY_BITS)
   ) u_ram (
-      .clk         (clk),
-      .write_enable(clearing || write),
-      .write_addr  (clearing ? clear_index : write_index),
-      .write_data  (clearing ? CLEAR_ENTRY : write_entry),
-      .read_enable (window_load || pass_grant),
-      .read_addr   (window_load ? window_index : pass_index),
-      .read_data   (read_data)
+      .clk            (clk),
+      .write_enable   (clearing || write),
+      .write_addr     (clearing ? clear_index : write_index),
+      .write_data     (clearing ? CLEAR_ENTRY : write_entry),
+      .write_all_tiles(1'b0),
+      .read_enable    (window_load || pass_grant),
+      .read_addr      (window_load ? window_index : pass_index),
+      .read_data      (read_data)
   );
 
   assign pass_entry = read_data;

@@ -159,26 +159,28 @@ module nt_gate_list
         .DEPTH(GCL_DEPTH),
         .WIDTH(ENTRY_BITS)
     ) u_entry_ram (
-        .clk         (clk),
-        .write_enable(pass_write && !is_oper),
-        .write_addr  (pass_write_index),
-        .write_data  (pass_held_entry),
-        .read_enable (is_oper && fetch),
-        .read_addr   (fetch_index),
-        .read_data   (entry_read[b])
+        .clk            (clk),
+        .write_enable   (pass_write && !is_oper),
+        .write_addr     (pass_write_index),
+        .write_data     (pass_held_entry),
+        .write_all_tiles(1'b0),
+        .read_enable    (is_oper && fetch),
+        .read_addr      (fetch_index),
+        .read_data      (entry_read[b])
     );
 
     nt_ram_1r1w #(
         .DEPTH(GCL_DEPTH),
         .WIDTH(RUNS_BITS)
     ) u_run_ram (
-        .clk         (clk),
-        .write_enable(pass_write && !is_oper),
-        .write_addr  (pass_write_index),
-        .write_data  (pass_next_runs),
-        .read_enable (is_oper && fetch),
-        .read_addr   (fetch_index),
-        .read_data   (runs_read[b])
+        .clk            (clk),
+        .write_enable   (pass_write && !is_oper),
+        .write_addr     (pass_write_index),
+        .write_data     (pass_next_runs),
+        .write_all_tiles(1'b0),
+        .read_enable    (is_oper && fetch),
+        .read_addr      (fetch_index),
+        .read_data      (runs_read[b])
     );
   end
 

@@ -372,13 +372,14 @@ module nt_gate_cmd
         .DEPTH(ADMIN_DEPTH),
         .WIDTH($bits(gate_entry_t))
     ) u_admin_list (
-        .clk         (clk),
-        .write_enable(admin_write[bank]),
-        .write_addr  (admin_write_addr),
-        .write_data  (admin_write_data),
-        .read_enable (admin_read),
-        .read_addr   (admin_read_addr),
-        .read_data   (admin_read_data[bank])
+        .clk            (clk),
+        .write_enable   (admin_write[bank]),
+        .write_addr     (admin_write_addr),
+        .write_data     (admin_write_data),
+        .write_all_tiles(1'b0),
+        .read_enable    (admin_read),
+        .read_addr      (admin_read_addr),
+        .read_data      (admin_read_data[bank])
     );
   end
 
@@ -408,13 +409,14 @@ module nt_gate_cmd
       .DEPTH(GATE_COUNT),
       .WIDTH(PARAM_W)
   ) u_param (
-      .clk         (clk),
-      .write_enable(param_write),
-      .write_addr  (param_write_addr),
-      .write_data  (param_write_data),
-      .read_enable (state == CMD_IDLE && cmd_valid),
-      .read_addr   (cmd.index[GATE_W-1:0]),
-      .read_data   (param_read_data)
+      .clk            (clk),
+      .write_enable   (param_write),
+      .write_addr     (param_write_addr),
+      .write_data     (param_write_data),
+      .write_all_tiles(1'b0),
+      .read_enable    (state == CMD_IDLE && cmd_valid),
+      .read_addr      (cmd.index[GATE_W-1:0]),
+      .read_data      (param_read_data)
   );
 
 endmodule

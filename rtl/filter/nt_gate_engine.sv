@@ -165,13 +165,14 @@ module nt_gate_engine
       .DEPTH(BANK_GATES),
       .WIDTH(STATE_W)
   ) u_state (
-      .clk         (clk),
-      .write_enable(state_write),
-      .write_addr  (state_write_index),
-      .write_data  (state_write_data),
-      .read_enable (visit_valid && !clearing),
-      .read_addr   (visit_index),
-      .read_data   (e1_state)
+      .clk            (clk),
+      .write_enable   (state_write),
+      .write_addr     (state_write_index),
+      .write_data     (state_write_data),
+      .write_all_tiles(1'b0),
+      .read_enable    (visit_valid && !clearing),
+      .read_addr      (visit_index),
+      .read_data      (e1_state)
   );
 
   always_ff @(posedge clk) begin
@@ -196,13 +197,14 @@ module nt_gate_engine
       .DEPTH(LIST_DEPTH),
       .WIDTH($bits(gate_entry_t))
   ) u_list (
-      .clk         (clk),
-      .write_enable(list_write),
-      .write_addr  (list_write_addr),
-      .write_data  (list_write_data),
-      .read_enable (e1_valid),
-      .read_addr   (list_read_addr),
-      .read_data   (e2_entry)
+      .clk            (clk),
+      .write_enable   (list_write),
+      .write_addr     (list_write_addr),
+      .write_data     (list_write_data),
+      .write_all_tiles(1'b0),
+      .read_enable    (e1_valid),
+      .read_addr      (list_read_addr),
+      .read_data      (e2_entry)
   );
 
   always_ff @(posedge clk) begin
@@ -443,26 +445,28 @@ module nt_gate_engine
       .DEPTH(BANK_GATES),
       .WIDTH(RECORD_W)
   ) u_record (
-      .clk         (clk),
-      .write_enable(state_write),
-      .write_addr  (state_write_index),
-      .write_data  (record_write_data),
-      .read_enable (record_read),
-      .read_addr   (record_index),
-      .read_data   (record_data)
+      .clk            (clk),
+      .write_enable   (state_write),
+      .write_addr     (state_write_index),
+      .write_data     (record_write_data),
+      .write_all_tiles(1'b0),
+      .read_enable    (record_read),
+      .read_addr      (record_index),
+      .read_data      (record_data)
   );
 
   nt_ram_1r1w #(
       .DEPTH(BANK_GATES),
       .WIDTH(TIME_W)
   ) u_swap_time (
-      .clk         (clk),
-      .write_enable(clearing || e3_swap_write),
-      .write_addr  (state_write_index),
-      .write_data  (swap_write_data),
-      .read_enable (1'b1),
-      .read_addr   (swap_index),
-      .read_data   (swap_data)
+      .clk            (clk),
+      .write_enable   (clearing || e3_swap_write),
+      .write_addr     (state_write_index),
+      .write_data     (swap_write_data),
+      .write_all_tiles(1'b0),
+      .read_enable    (1'b1),
+      .read_addr      (swap_index),
+      .read_data      (swap_data)
   );
 
 endmodule

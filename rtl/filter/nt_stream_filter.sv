@@ -123,13 +123,14 @@ module nt_stream_filter
       .DEPTH(FILTER_COUNT),
       .WIDTH(ENTRY_W)
   ) u_filter (
-      .clk         (clk),
-      .write_enable(ram_write),
-      .write_addr  (ram_write_addr),
-      .write_data  (ram_write_data),
-      .read_enable (in_valid || cmd_read_cycle),
-      .read_addr   (ram_read_addr),
-      .read_data   (s8_entry)
+      .clk            (clk),
+      .write_enable   (ram_write),
+      .write_addr     (ram_write_addr),
+      .write_data     (ram_write_data),
+      .write_all_tiles(1'b0),
+      .read_enable    (in_valid || cmd_read_cycle),
+      .read_addr      (ram_read_addr),
+      .read_data      (s8_entry)
   );
 
   always_ff @(posedge clk) begin

@@ -92,13 +92,14 @@ module nt_stream_gate
       .DEPTH(RING_DEPTH),
       .WIDTH($bits(ring_entry_t))
   ) u_time_ring (
-      .clk         (clk),
-      .write_enable(1'b1),
-      .write_addr  (cycle_count[RING_W-1:0]),
-      .write_data  (ring_write_data),
-      .read_enable (time_valid),
-      .read_addr   (ring_read_addr),
-      .read_data   (s8_time)
+      .clk            (clk),
+      .write_enable   (1'b1),
+      .write_addr     (cycle_count[RING_W-1:0]),
+      .write_data     (ring_write_data),
+      .write_all_tiles(1'b0),
+      .read_enable    (time_valid),
+      .read_addr      (ring_read_addr),
+      .read_data      (s8_time)
   );
 
   // visits: every bank refreshes one gate a cycle, each gate every 32 cycles

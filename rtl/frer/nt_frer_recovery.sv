@@ -159,26 +159,28 @@ module nt_frer_recovery
       .DEPTH(FRER_COUNT),
       .WIDTH(CFG_W)
   ) u_cfg_ram (
-      .clk         (clk),
-      .write_enable(cfg_write),
-      .write_addr  (cfg_write_index),
-      .write_data  (cfg_write_data),
-      .read_enable (early_op != FRER_OP_NONE),
-      .read_addr   (early_index),
-      .read_data   (cfg_read_data)
+      .clk            (clk),
+      .write_enable   (cfg_write),
+      .write_addr     (cfg_write_index),
+      .write_data     (cfg_write_data),
+      .write_all_tiles(1'b0),
+      .read_enable    (early_op != FRER_OP_NONE),
+      .read_addr      (early_index),
+      .read_data      (cfg_read_data)
   );
 
   nt_ram_1r1w #(
       .DEPTH(FRER_COUNT),
       .WIDTH(STATE_W)
   ) u_state_ram (
-      .clk         (clk),
-      .write_enable(state_write),
-      .write_addr  (state_write_index),
-      .write_data  (state_write_data),
-      .read_enable (early_op != FRER_OP_NONE),
-      .read_addr   (early_index),
-      .read_data   (state_read_data)
+      .clk            (clk),
+      .write_enable   (state_write),
+      .write_addr     (state_write_index),
+      .write_data     (state_write_data),
+      .write_all_tiles(1'b0),
+      .read_enable    (early_op != FRER_OP_NONE),
+      .read_addr      (early_index),
+      .read_data      (state_read_data)
   );
 
   // cycles 8 to 11

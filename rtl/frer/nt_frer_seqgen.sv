@@ -53,13 +53,14 @@ module nt_frer_seqgen
       .DEPTH(FRER_COUNT),
       .WIDTH(SEQ_NUM_W)
   ) u_ram (
-      .clk         (clk),
-      .write_enable(write),
-      .write_addr  (write_index),
-      .write_data  (write_data),
-      .read_enable (early_op != FRER_OP_NONE),
-      .read_addr   (early_index),
-      .read_data   (read_data)
+      .clk            (clk),
+      .write_enable   (write),
+      .write_addr     (write_index),
+      .write_data     (write_data),
+      .write_all_tiles(1'b0),
+      .read_enable    (early_op != FRER_OP_NONE),
+      .read_addr      (early_index),
+      .read_data      (read_data)
   );
 
   always_ff @(posedge clk) begin

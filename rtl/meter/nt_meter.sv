@@ -475,13 +475,14 @@ module nt_meter
       .DEPTH(METER_COUNT),
       .WIDTH(ENTRY_W)
   ) u_ram (
-      .clk         (clk),
-      .write_enable(ram_write_enable),
-      .write_addr  (ram_write_addr),
-      .write_data  (ram_write_data),
-      .read_enable (p8_kind inside {POS_FRAME, POS_REFRESH, POS_WRITE, POS_READ}),
-      .read_addr   (p8_index),
-      .read_data   (ram_read_data)
+      .clk            (clk),
+      .write_enable   (ram_write_enable),
+      .write_addr     (ram_write_addr),
+      .write_data     (ram_write_data),
+      .write_all_tiles(1'b0),
+      .read_enable    (p8_kind inside {POS_FRAME, POS_REFRESH, POS_WRITE, POS_READ}),
+      .read_addr      (p8_index),
+      .read_data      (ram_read_data)
   );
 
   // registers

@@ -172,26 +172,28 @@ module nt_fdb
       .DEPTH(FDB_SETS),
       .WIDTH(FDB_SET_BITS)
   ) u_da_copy (
-      .clk         (clk),
-      .write_enable(ram_write),
-      .write_addr  (ram_write_addr),
-      .write_data  (ram_write_data),
-      .read_enable (s2_ctl.frame),
-      .read_addr   (s2.da_set),
-      .read_data   (da_ram_data)
+      .clk            (clk),
+      .write_enable   (ram_write),
+      .write_addr     (ram_write_addr),
+      .write_data     (ram_write_data),
+      .write_all_tiles(1'b0),
+      .read_enable    (s2_ctl.frame),
+      .read_addr      (s2.da_set),
+      .read_data      (da_ram_data)
   );
 
   nt_ram_1r1w #(
       .DEPTH(FDB_SETS),
       .WIDTH(FDB_SET_BITS)
   ) u_sa_copy (
-      .clk         (clk),
-      .write_enable(ram_write),
-      .write_addr  (ram_write_addr),
-      .write_data  (ram_write_data),
-      .read_enable (s2_ctl.frame || s2_ctl.kind != MAINT_NONE),
-      .read_addr   (s2.sa_set),
-      .read_data   (sa_ram_data)
+      .clk            (clk),
+      .write_enable   (ram_write),
+      .write_addr     (ram_write_addr),
+      .write_data     (ram_write_data),
+      .write_all_tiles(1'b0),
+      .read_enable    (s2_ctl.frame || s2_ctl.kind != MAINT_NONE),
+      .read_addr      (s2.sa_set),
+      .read_data      (sa_ram_data)
   );
 
   // cycle 3: the sets as the writes still in flight leave them

@@ -162,13 +162,14 @@ module nt_vlan
       .DEPTH(NUM_VLANS),
       .WIDTH(VLAN_ENTRY_W)
   ) u_table (
-      .clk         (clk),
-      .write_enable(ram_write),
-      .write_addr  (ram_write_addr),
-      .write_data  (ram_write_data),
-      .read_enable (s2_valid || s2_cmd_read),
-      .read_addr   (s2_vid),
-      .read_data   (ram_read_data)
+      .clk            (clk),
+      .write_enable   (ram_write),
+      .write_addr     (ram_write_addr),
+      .write_data     (ram_write_data),
+      .write_all_tiles(1'b0),
+      .read_enable    (s2_valid || s2_cmd_read),
+      .read_addr      (s2_vid),
+      .read_data      (ram_read_data)
   );
 
   // member check

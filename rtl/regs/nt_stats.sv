@@ -334,13 +334,14 @@ module nt_stats
       .DEPTH(ROWS),
       .WIDTH(COUNTER_W)
   ) u_ram (
-      .clk         (clk),
-      .write_enable(ram_write_enable),
-      .write_addr  (ram_write_addr),
-      .write_data  (ram_write_data),
-      .read_enable (ram_read_enable),
-      .read_addr   (ram_read_addr),
-      .read_data   (ram_read_data)
+      .clk            (clk),
+      .write_enable   (ram_write_enable),
+      .write_addr     (ram_write_addr),
+      .write_data     (ram_write_data),
+      .write_all_tiles(1'b0),
+      .read_enable    (ram_read_enable),
+      .read_addr      (ram_read_addr),
+      .read_data      (ram_read_data)
   );
 
 endmodule

@@ -262,13 +262,14 @@ module nt_stats_family
         .DEPTH(ROWS),
         .WIDTH(ROW_BITS)
     ) u_ram (
-        .clk         (clk),
-        .write_enable(s3_event || clearing),
-        .write_addr  (clearing ? clear_row : s3_row),
-        .write_data  (clearing ? '0 : s3_data),
-        .read_enable (take_event || take_copy[part]),
-        .read_addr   (s0_row),
-        .read_data   (ram_read_data)
+        .clk            (clk),
+        .write_enable   (s3_event || clearing),
+        .write_addr     (clearing ? clear_row : s3_row),
+        .write_data     (clearing ? '0 : s3_data),
+        .write_all_tiles(1'b0),
+        .read_enable    (take_event || take_copy[part]),
+        .read_addr      (s0_row),
+        .read_data      (ram_read_data)
     );
   end
 

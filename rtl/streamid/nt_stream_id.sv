@@ -241,13 +241,14 @@ module nt_stream_id
           .DEPTH(BUCKETS),
           .WIDTH(ENTRY_W)
       ) u_ram (
-          .clk         (clk),
-          .write_enable(write_enable),
-          .write_addr  (write_addr),
-          .write_data  (write_data),
-          .read_enable (lookup_read || engine_read),
-          .read_addr   (engine_read ? engine_bucket[way] : lookup_bucket[way]),
-          .read_data   (bucket_data[way][slot])
+          .clk            (clk),
+          .write_enable   (write_enable),
+          .write_addr     (write_addr),
+          .write_data     (write_data),
+          .write_all_tiles(1'b0),
+          .read_enable    (lookup_read || engine_read),
+          .read_addr      (engine_read ? engine_bucket[way] : lookup_bucket[way]),
+          .read_data      (bucket_data[way][slot])
       );
     end
   end
@@ -289,13 +290,14 @@ module nt_stream_id
       .DEPTH(STREAM_TABLE_SIZE),
       .WIDTH(RECORD_W)
   ) u_records (
-      .clk         (clk),
-      .write_enable(record_write),
-      .write_addr  (record_write_addr),
-      .write_data  (record_write_data),
-      .read_enable (record_read),
-      .read_addr   (record_read_addr),
-      .read_data   (record_data)
+      .clk            (clk),
+      .write_enable   (record_write),
+      .write_addr     (record_write_addr),
+      .write_data     (record_write_data),
+      .write_all_tiles(1'b0),
+      .read_enable    (record_read),
+      .read_addr      (record_read_addr),
+      .read_data      (record_data)
   );
 
 endmodule

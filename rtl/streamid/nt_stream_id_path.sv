@@ -113,13 +113,14 @@ module nt_stream_id_path
       .DEPTH(KICK_LIMIT),
       .WIDTH($bits(stream_entry_t))
   ) u_victims (
-      .clk         (clk),
-      .write_enable(path_write),
-      .write_addr  (path_write_addr),
-      .write_data  (path_write_entry),
-      .read_enable (move_read),
-      .read_addr   (move_index[KICK_W-2:0]),
-      .read_data   (move_entry)
+      .clk            (clk),
+      .write_enable   (path_write),
+      .write_addr     (path_write_addr),
+      .write_data     (path_write_entry),
+      .write_all_tiles(1'b0),
+      .read_enable    (move_read),
+      .read_addr      (move_index[KICK_W-2:0]),
+      .read_data      (move_entry)
   );
 
   always_ff @(posedge clk) begin

@@ -14,7 +14,7 @@ module tb_nt_egress;
   // urgency key width of the bank arbitration
   localparam int KEY_W = 8;
   localparam int CELLS_PER_BANK = TOTAL_CELLS / NUM_BANKS;
-  localparam int INIT_CYCLES = CELLS_PER_BANK + 16;
+  localparam int INIT_CYCLES = ((CELLS_PER_BANK < 128) ? CELLS_PER_BANK : 128) + 16;
   localparam int SOP_LATENCY_LIMIT = 10;
   localparam int WATCHDOG_CYCLES = 3_000_000;
   localparam int DRAIN_LIMIT = 200_000;
