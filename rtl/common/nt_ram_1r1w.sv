@@ -28,15 +28,27 @@ module nt_ram_1r1w #(
     logic [WIDTH-1:0] mem[DEPTH];
 
     // with write_all_tiles, every entry in the addressed row of the tile mapping is written
-    always_ff @(posedge clk) begin
-      if (write_enable && write_all_tiles) begin
-        for (int index = 0; index < DEPTH; index++) begin
-          if (TILE_ADDR_W'(index) == TILE_ADDR_W'(write_addr)) begin
-            mem[index] <= write_data;
+    if (DEPTH > TILE_DEPTH) begin : g_rows
+      always_ff @(posedge clk) begin
+        if (write_enable && write_all_tiles) begin
+          for (int index = 0; index < DEPTH; index++) begin
+            if (TILE_ADDR_W'(index) == write_addr[TILE_ADDR_W-1:0]) begin
+              mem[index] <= write_data;
+            end
           end
+        end else if (write_enable) begin
+          mem[write_addr] <= write_data;
         end
-      end else if (write_enable) begin
-        mem[write_addr] <= write_data;
+      end
+    end else begin : g_one_row
+      // one row of tiles, where a write to every tile is a plain write
+      logic unused_write_all;
+      assign unused_write_all = write_all_tiles;
+
+      always_ff @(posedge clk) begin
+        if (write_enable) begin
+          mem[write_addr] <= write_data;
+        end
       end
     end
 

@@ -17,7 +17,7 @@ module nt_egress_read_count
 );
 
   // post-reset clear, one row of every tile a cycle
-  localparam int CLEAR_ROWS = (CELLS_PER_BANK < 128) ? CELLS_PER_BANK : 128;
+  localparam int CLEAR_ROWS = (CELLS_PER_BANK < RAM_TILE_DEPTH) ? CELLS_PER_BANK : RAM_TILE_DEPTH;
 
   logic [ADDR_W-1:0] clear_addr;
 

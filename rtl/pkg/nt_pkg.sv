@@ -48,6 +48,9 @@ package nt_pkg;
   localparam int SEQ_NUM_W = 16;
   localparam int IPV_W = 3;
 
+  // rows of a RAM tile, which a post-reset clear writes in every tile at once
+  localparam int RAM_TILE_DEPTH = 128;
+
   // fixed latencies of the specification
   localparam int RX_EOP_LATENCY = 3;
   localparam int RX_REQ_LATENCY = 5;
