@@ -176,7 +176,7 @@ module nt_fdb
       .write_enable   (ram_write),
       .write_addr     (ram_write_addr),
       .write_data     (ram_write_data),
-      .write_all_tiles(1'b0),
+      .write_all_tiles(clearing),
       .read_enable    (s2_ctl.frame),
       .read_addr      (s2.da_set),
       .read_data      (da_ram_data)
@@ -190,7 +190,7 @@ module nt_fdb
       .write_enable   (ram_write),
       .write_addr     (ram_write_addr),
       .write_data     (ram_write_data),
-      .write_all_tiles(1'b0),
+      .write_all_tiles(clearing),
       .read_enable    (s2_ctl.frame || s2_ctl.kind != MAINT_NONE),
       .read_addr      (s2.sa_set),
       .read_data      (sa_ram_data)
@@ -405,14 +405,14 @@ module nt_fdb
     end
   end
 
-  // clear the valid bits after reset
+  // clear the valid bits after reset, one row of every tile a cycle
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       clearing <= 1'b1;
       clear_index <= '0;
     end else if (clearing) begin
       clear_index <= clear_index + 1'b1;
-      if (clear_index == fdb_set_index_t'(FDB_SETS - 1)) begin
+      if (clear_index == fdb_set_index_t'(RAM_TILE_DEPTH - 1)) begin
         clearing <= 1'b0;
       end
     end

@@ -71,6 +71,7 @@ module nt_vlan
   logic        [      15:0] s3_cmd_index;
 
   logic                     clearing;
+  logic                     clear_rows;
   logic        [   VID_W:0] clear_index;
   logic                     ram_write;
   vid_t                     ram_write_addr;
@@ -128,14 +129,18 @@ module nt_vlan
     s3_cmd_index <= s2_cmd_index;
   end
 
-  // VID 1 holds every network port, the others nothing
+  // zero one row of every tile a cycle, then give VID 1 every network port
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       clearing <= 1'b1;
+      clear_rows <= 1'b1;
       clear_index <= '0;
     end else if (clearing) begin
       clear_index <= clear_index + 1'b1;
-      if (clear_index == (VID_W + 1)'(NUM_VLANS - 1)) begin
+      if (clear_index == (VID_W + 1)'(RAM_TILE_DEPTH - 1)) begin
+        clear_rows <= 1'b0;
+      end
+      if (!clear_rows) begin
         clearing <= 1'b0;
       end
     end
@@ -147,10 +152,8 @@ module nt_vlan
   always_comb begin
     if (clearing) begin
       ram_write = 1'b1;
-      ram_write_addr = clear_index[VID_W-1:0];
-      ram_write_data = (clear_index[VID_W-1:0] == DEFAULT_VID) ?
-      '{untagged: NETWORK_MASK, member: NETWORK_MASK}
-      : '0;
+      ram_write_addr = clear_rows ? clear_index[VID_W-1:0] : DEFAULT_VID;
+      ram_write_data = clear_rows ? '0 : '{untagged: NETWORK_MASK, member: NETWORK_MASK};
     end else begin
       ram_write = s2_cmd_write;
       ram_write_addr = s2_vid;
@@ -166,7 +169,7 @@ module nt_vlan
       .write_enable   (ram_write),
       .write_addr     (ram_write_addr),
       .write_data     (ram_write_data),
-      .write_all_tiles(1'b0),
+      .write_all_tiles(clear_rows),
       .read_enable    (s2_valid || s2_cmd_read),
       .read_addr      (s2_vid),
       .read_data      (ram_read_data)
