@@ -36,6 +36,8 @@ module nt_stream_id
   localparam int ENTRY_W = $bits(stream_entry_t);
   localparam int RECORD_W = $bits(stream_record_t);
   localparam int CLEAR_W = $clog2(STREAM_TABLE_SIZE);
+  localparam int CLEAR_ROWS = (STREAM_TABLE_SIZE < RAM_TILE_DEPTH) ? STREAM_TABLE_SIZE :
+      RAM_TILE_DEPTH;
 
   logic                                           cmd_valid;
   id_port_cfg_t   [   MAX_DEST-1:0]               port_cfg;
@@ -116,14 +118,14 @@ module nt_stream_id
       .stash_count     (stash_count)
   );
 
-  // valid bits and handle records are cleared after reset, one address a cycle
+  // valid bits and handle records are cleared after reset, one row of every tile a cycle
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       clearing <= 1'b1;
       clear_index <= '0;
     end else if (clearing) begin
       clear_index <= clear_index + 1'b1;
-      if (clear_index == CLEAR_W'(STREAM_TABLE_SIZE - 1)) begin
+      if (clear_index == CLEAR_W'(CLEAR_ROWS - 1)) begin
         clearing <= 1'b0;
       end
     end
@@ -245,7 +247,7 @@ module nt_stream_id
           .write_enable   (write_enable),
           .write_addr     (write_addr),
           .write_data     (write_data),
-          .write_all_tiles(1'b0),
+          .write_all_tiles(clearing),
           .read_enable    (lookup_read || engine_read),
           .read_addr      (engine_read ? engine_bucket[way] : lookup_bucket[way]),
           .read_data      (bucket_data[way][slot])
@@ -294,7 +296,7 @@ module nt_stream_id
       .write_enable   (record_write),
       .write_addr     (record_write_addr),
       .write_data     (record_write_data),
-      .write_all_tiles(1'b0),
+      .write_all_tiles(clearing),
       .read_enable    (record_read),
       .read_addr      (record_read_addr),
       .read_data      (record_data)
