@@ -116,14 +116,15 @@ module nt_gate_cmd
       (cmd.table_id == TBL_GATE && cmd.index >= 16'(GATE_COUNT)) ||
       (cmd.table_id == TBL_GATE_LIST && {1'b0, cmd.index[7:0]} >= 9'(GCL_DEPTH));
 
-  // clear after reset: parameters and admin lists read as zero
+  // clear after reset: parameters and admin lists read as zero; both RAMs take one row of every
+  // tile a cycle and hold at least a tile's rows
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       clearing <= 1'b1;
       clear_index <= '0;
     end else if (clearing) begin
       clear_index <= clear_index + 1'b1;
-      if (clear_index == CLEAR_W'(ADMIN_DEPTH - 1)) begin
+      if (clear_index == CLEAR_W'(RAM_TILE_DEPTH - 1)) begin
         clearing <= 1'b0;
       end
     end
@@ -376,7 +377,7 @@ module nt_gate_cmd
         .write_enable   (admin_write[bank]),
         .write_addr     (admin_write_addr),
         .write_data     (admin_write_data),
-        .write_all_tiles(1'b0),
+        .write_all_tiles(clearing),
         .read_enable    (admin_read),
         .read_addr      (admin_read_addr),
         .read_data      (admin_read_data[bank])
@@ -413,7 +414,7 @@ module nt_gate_cmd
       .write_enable   (param_write),
       .write_addr     (param_write_addr),
       .write_data     (param_write_data),
-      .write_all_tiles(1'b0),
+      .write_all_tiles(clearing),
       .read_enable    (state == CMD_IDLE && cmd_valid),
       .read_addr      (cmd.index[GATE_W-1:0]),
       .read_data      (param_read_data)

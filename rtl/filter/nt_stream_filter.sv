@@ -98,14 +98,14 @@ module nt_stream_filter
           block_oversize: cmd_data[3][0]
       };
 
-  // clear after reset
+  // clear after reset, one row of every tile a cycle
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       clearing <= 1'b1;
       clear_index <= '0;
     end else if (clearing) begin
       clear_index <= clear_index + 1'b1;
-      if (clear_index == FILTER_W'(FILTER_COUNT - 1)) begin
+      if (clear_index == FILTER_W'(RAM_TILE_DEPTH - 1)) begin
         clearing <= 1'b0;
       end
     end
@@ -127,7 +127,7 @@ module nt_stream_filter
       .write_enable   (ram_write),
       .write_addr     (ram_write_addr),
       .write_data     (ram_write_data),
-      .write_all_tiles(1'b0),
+      .write_all_tiles(clearing),
       .read_enable    (in_valid || cmd_read_cycle),
       .read_addr      (ram_read_addr),
       .read_data      (s8_entry)
