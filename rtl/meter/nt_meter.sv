@@ -74,14 +74,17 @@ module nt_meter
     end
   end
 
-  // reset clear, one meter a cycle
+  // Reset clear, one row of every tile a cycle. The count starts at the last tile's first row, so
+  // it ends at the last meter as before.
+  localparam int CLEAR_ROWS = (METER_COUNT < RAM_TILE_DEPTH) ? METER_COUNT : RAM_TILE_DEPTH;
+
   logic   clearing;
   index_t clear_index;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       clearing <= 1'b1;
-      clear_index <= '0;
+      clear_index <= index_t'(METER_COUNT - CLEAR_ROWS);
     end else if (clearing) begin
       clear_index <= clear_index + 1'b1;
       if (clear_index == index_t'(METER_COUNT - 1)) begin
@@ -479,7 +482,7 @@ module nt_meter
       .write_enable   (ram_write_enable),
       .write_addr     (ram_write_addr),
       .write_data     (ram_write_data),
-      .write_all_tiles(1'b0),
+      .write_all_tiles(clearing),
       .read_enable    (p8_kind inside {POS_FRAME, POS_REFRESH, POS_WRITE, POS_READ}),
       .read_addr      (p8_index),
       .read_data      (ram_read_data)
