@@ -50,7 +50,9 @@ module nt_stats_family
     end
   end
 
-  // reset clear, one row a cycle in every part
+  // reset clear, one row of every tile a cycle in every part
+  localparam int CLEAR_ROWS = (ROWS < RAM_TILE_DEPTH) ? ROWS : RAM_TILE_DEPTH;
+
   logic clearing;
   row_t clear_row;
 
@@ -60,7 +62,7 @@ module nt_stats_family
       clear_row <= '0;
     end else if (clearing) begin
       clear_row <= clear_row + 1'b1;
-      if (clear_row == row_t'(ROWS - 1)) begin
+      if (clear_row == row_t'(CLEAR_ROWS - 1)) begin
         clearing <= 1'b0;
       end
     end
@@ -266,7 +268,7 @@ module nt_stats_family
         .write_enable   (s3_event || clearing),
         .write_addr     (clearing ? clear_row : s3_row),
         .write_data     (clearing ? '0 : s3_data),
-        .write_all_tiles(1'b0),
+        .write_all_tiles(clearing),
         .read_enable    (take_event || take_copy[part]),
         .read_addr      (s0_row),
         .read_data      (ram_read_data)
