@@ -17,6 +17,7 @@ module nt_meter_check
     input pipe_rec_t                  in_rec,
     input logic                       clear_done,
     input logic                       write_enable,
+    input logic                       write_all_tiles,
     input logic         [INDEX_W-1:0] write_index,
     input meter_entry_t               write_data,
     input logic         [INDEX_W-1:0] loop_index,
@@ -98,13 +99,34 @@ module nt_meter_check
   meter_entry_t written[METER_COUNT];
   meter_entry_t latest;
 
+  // a write to every tile writes each meter in the same tile row
+  function automatic logic same_row(logic [INDEX_W-1:0] first, logic [INDEX_W-1:0] second);
+    return (32'(first) % RAM_TILE_DEPTH) == (32'(second) % RAM_TILE_DEPTH);
+  endfunction
+
   always_ff @(posedge clk) begin
-    if (write_enable) begin
+    if (write_enable && write_all_tiles) begin
+      for (int index = 0; index < METER_COUNT; index++) begin
+        if (same_row(INDEX_W'(index), write_index)) begin
+          written[index] <= write_data;
+        end
+      end
+    end else if (write_enable) begin
       written[write_index] <= write_data;
     end
   end
 
-  assign latest = write_enable && write_index == loop_index ? write_data : written[loop_index];
+  logic loop_written;
+
+  always_comb begin
+    if (write_all_tiles) begin
+      loop_written = same_row(write_index, loop_index);
+    end else begin
+      loop_written = write_index == loop_index;
+    end
+  end
+
+  assign latest = write_enable && loop_written ? write_data : written[loop_index];
 
   // the stamp is not compared, because the loop carries none
   logic unused_stamp;
