@@ -599,7 +599,7 @@ module tb_nt_classify #(
     // initialization
     while (!clear_done) @(posedge clk);
     $display("cleared after %0d cycles", cycle);
-    if (cycle > 16400) fail("clear took longer than the initialization budget");
+    if (cycle > 528) fail("clear took longer than the initialization budget");
 
     // VLANs 2 and 3
     push_cmd(vlan_cmd(TBL_OP_WRITE, 2, 9'h0FF, 9'h00F));

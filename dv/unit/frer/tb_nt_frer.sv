@@ -7,7 +7,7 @@ module tb_nt_frer #(
   import frer_ref_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 600000;
-  localparam int CLEAR_BOUND = 16384;
+  localparam int CLEAR_BOUND = 528;
   localparam int TICK = 64;
   localparam int DEPTH = 16;
   localparam int RANDOM_FRAMES = 20000;
@@ -769,8 +769,9 @@ module tb_nt_frer #(
     while (!clear_done) begin
       @(posedge clk);
       clear_cycles++;
-      if (clear_cycles > CLEAR_BOUND) $fatal(1, "initialization did not end");
+      if (clear_cycles > CLEAR_BOUND) $fatal(1, "initialization took more than %0d cycles", CLEAR_BOUND);
     end
+    $display("cleared after %0d cycles", clear_cycles);
     reg_read(12'h000, value);
     if (value != 32'd390625) fail($sformatf("FRER_TICK resets to %0d", value));
 

@@ -10,7 +10,7 @@ module tb_nt_meter;
   parameter int IDLE_CYCLES = 1_200_000;
 
   localparam int WATCHDOG_CYCLES = 4_000_000;
-  localparam int CLEAR_LIMIT = 16_384;
+  localparam int CLEAR_LIMIT = 144;
   localparam int CMD_SPACING = 14;
   localparam int RING = 16;
   localparam int EARLY_CYCLE = 8;

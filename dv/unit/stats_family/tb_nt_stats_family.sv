@@ -17,6 +17,7 @@ module tb_nt_stats_family;
   localparam logic [63:0] CARRY = 64'h1_0000_0000;
   localparam logic [63:0] NEAR = 64'h0040_0000;
   localparam int COPY_BOUND = 8;
+  localparam int CLEAR_LIMIT = 304;
   localparam int RANDOM_CYCLES = 40_000;
   localparam logic [63:0] CARRY_START = CARRY - 64 * NEAR;
   localparam int TILE_DEPTH = 128;
@@ -573,6 +574,7 @@ module tb_nt_stats_family;
   initial begin
     row_t value;
     logic err;
+    int unsigned reset_cycle;
 
     rst_n = 1'b0;
     mode = MODE_OFF;
@@ -595,6 +597,7 @@ module tb_nt_stats_family;
     idle(4);
     @(negedge clk);
     rst_n = 1'b1;
+    reset_cycle = cycle;
 
     // a copy during the clear loads zeros
     bus_write(FAMILY_SELECT, (32'(FAMILY_METER) << FAMILY_SHIFT) | 32'(METER_COUNT - 1), err);
@@ -603,7 +606,9 @@ module tb_nt_stats_family;
     read_snapshot(value);
     if (value != '0) fail("copy during the clear is not zero");
     while (!clear_done) @(negedge clk);
-    $display("tb_nt_stats_family: counters cleared at cycle %0d", cycle);
+    $display("tb_nt_stats_family: counters cleared at cycle %0d, %0d after reset", cycle,
+             cycle - reset_cycle);
+    if (cycle - reset_cycle > CLEAR_LIMIT) fail("counters cleared later than the initialization budget");
 
     // byte counters of every family and every port past 2^32, at one event a cycle
     if (CARRY_PHASE) begin

@@ -426,7 +426,7 @@ module tb_nt_stream_gate #(
     rst_n <= 1'b1;
     wait (clear_done);
     $display("cleared after %0d cycles", cycle);
-    if (cycle > 16384) fail("clear took more than 16,384 cycles");
+    if (cycle > 144) fail("clear took more than 144 cycles");
 
     // no-match drop on port 3, and an unmapped register
     @(posedge clk);

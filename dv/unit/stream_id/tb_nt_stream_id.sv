@@ -996,7 +996,8 @@ module tb_nt_stream_id #(
       @(negedge clk);
       clear_cycles++;
     end
-    if (clear_cycles > 16384) fail($sformatf("clearing took %0d cycles", clear_cycles));
+    $display("cleared after %0d cycles", clear_cycles);
+    if (clear_cycles > 144) fail($sformatf("clearing took %0d cycles", clear_cycles));
 
     test_registers();
     test_records();
