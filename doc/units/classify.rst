@@ -107,7 +107,7 @@ A request queued behind an older one of its channel is covered by the same count
 VLAN table
 ==========
 
-``nt_vlan`` holds 4,096 entries of a member mask and an untagged mask, nine bits each, in one ``nt_ram_1r1w``. After reset it writes one entry a cycle, VID 1 with every network port a member and untagged and every other VID empty, and reports done after 4,096 cycles.
+``nt_vlan`` holds 4,096 entries of a member mask and an untagged mask, nine bits each, in one ``nt_ram_1r1w``. After reset it zeroes one row of every RAM tile a cycle for 128 cycles and then writes VID 1 alone, with every network port a member and untagged, so every other VID is empty and done is reported after 129 cycles. The MAC table clears its valid bits in the same way, in 128 cycles.
 
 A frame is tagged when the parser reports a C-tag and no S-tag in front of it. A tagged frame with a non-zero VID keeps its VID, and any other frame takes the port's ``PVID``. Only an untagged frame takes ``DEFAULT_PCP``, and DEI is zero for it. ``ACCEPT_TYPES`` 1 drops frames without a non-zero VID, 2 drops frames with one, and 0 and 3 accept all. Ingress filtering drops a frame whose VID does not have the ingress port as a member. Frames from the host with a directed mask skip these rules.
 

@@ -34,7 +34,7 @@ Flow meters
 Meter RAM
 ---------
 
-Each meter is one row of an ``nt_ram_1r1w`` of ``METER_COUNT`` rows by 222 bits. Reads return one cycle after the address, and a read of a row written in the same cycle returns the old contents.
+Each meter is one row of an ``nt_ram_1r1w`` of ``METER_COUNT`` rows by 222 bits. Reads return one cycle after the address, and a read of a row written in the same cycle returns the old contents. After reset the RAM is zeroed one row of every tile a cycle, in 128 cycles (``METER_COUNT`` cycles below 128 meters), and no position starts before the clear ends.
 
 .. list-table::
    :header-rows: 1
@@ -145,7 +145,7 @@ Checks
 Counter families
 ================
 
-Each family is one ``nt_ram_1r1w`` of one row of eight 64-bit counters an entity, cleared one row a cycle after reset. An event reads its row in the cycle it arrives, and the next cycle registers the read data with no logic in front, so the wires from the macros have a cycle of their own. The cycle after forms the low 16 bits of each counter plus one, or plus the byte count, and registers them with their carries and the high 48 bits as read. The next adds each carry to its high bits and writes the row back. The step is at most 13 bits, so that stage holds a 17-bit add behind the forwarding select, and the write stage a 48-bit increment. The three writes made after the read and before the add are forwarded, the newest from the increment's output and the two older from registers of the written rows, so events on one row in consecutive cycles are all counted. The row compares that choose the forwarded data are made in the cycle the read data is registered, so the add starts from registered selects.
+Each family is one ``nt_ram_1r1w`` of one row of eight 64-bit counters an entity, cleared after reset one row of every RAM tile a cycle, in 128 cycles or in one cycle a row for a family of fewer rows. An event reads its row in the cycle it arrives, and the next cycle registers the read data with no logic in front, so the wires from the macros have a cycle of their own. The cycle after forms the low 16 bits of each counter plus one, or plus the byte count, and registers them with their carries and the high 48 bits as read. The next adds each carry to its high bits and writes the row back. The step is at most 13 bits, so that stage holds a 17-bit add behind the forwarding select, and the write stage a 48-bit increment. The three writes made after the read and before the add are forwarded, the newest from the increment's output and the two older from registers of the written rows, so events on one row in consecutive cycles are all counted. The row compares that choose the forwarded data are made in the cycle the read data is registered, so the add starts from registered selects.
 
 The recovery family holds every row in two parts, each a RAM with its own pipeline, and the row is their sum. It takes two events a cycle, one for each part, because a frame can update the rows of its individual and its sequence function in one cycle. A lone event goes to the part that a copy in progress has already read, or to part 0.
 

@@ -25,7 +25,7 @@ Stream identification (``nt_stream_id``) looks up every picked frame in the stre
 Storage
 =======
 
-Each way is four RAMs of ``S / 8`` words, one a slot, read with one address so that a bucket comes out in one access. A slot word is 319 bits: the valid bit, the 305-bit key and the 13-bit handle. The stash is 16 entries of flip-flops. The handle records are one RAM of ``S`` words of 67 bits. All RAMs are ``nt_ram_1r1w``. After reset the unit writes zero to every slot word and record, one address a cycle for ``S`` cycles (8,192 in the largest build), and then raises ``clear_done``. The stash valid bits are reset directly.
+Each way is four RAMs of ``S / 8`` words, one a slot, read with one address so that a bucket comes out in one access. A slot word is 319 bits: the valid bit, the 305-bit key and the 13-bit handle. The stash is 16 entries of flip-flops. The handle records are one RAM of ``S`` words of 67 bits. All RAMs are ``nt_ram_1r1w``. After reset the unit writes zero to every slot word and record, one row of every RAM tile a cycle, and raises ``clear_done`` after 128 cycles in every build. The stash valid bits are reset directly.
 
 The key is held in one layout for every type. A MAC key keeps ``{VID, MAC}`` in the low 60 bits of the source address field, and the unused fields of every type are zero, so one comparator serves all types and equal keys always hash alike.
 
@@ -84,7 +84,7 @@ Rules
 5. Commands run one at a time. A command starts only while the engine is idle and is answered exactly once, never in the slot of a new command, so a delete never meets a half-finished insert.
 6. The engine reads the table only in cycles that a maintenance slot left free, and a frame and a command never read the table or the handle records in the same cycle.
 7. Random keys fill every build (1,024, 4,096 and 8,192 entries) to at least 90% of its entries before the first ``TBL_FULL``. This is review case R3.
-8. Clearing after reset takes ``S`` cycles, at most 8,192, below the 16,384 cycles of the buffer's clearing.
+8. Clearing after reset takes 128 cycles in every build.
 9. A command answers within the bound of the interface reference: 9 cycles after its slot, or ``32 v + 176`` cycles for a kick search of ``v`` victims.
 
 The bound checker ``nt_stream_id_check`` asserts rules 1, 2, 4, 5, 6 and 9 and the end of clearing. Rule 9 holds only while the frames keep the arrival rule of the ports. Every top-level test keeps it, and so does the full-load phase of the unit test, while the random picks of the other phases leave more maintenance slots on average without keeping the rule in every window. Rule 1 is checked on every lookup: at most one of the 24 compares matches, or two within six cycles after a move. It is also checked on every command find, where exactly one or no compare may match. Rule 2 is checked on every table write of a valid entry against the hash of the key written. Rule 4 is checked as no write of any kind between the start and a failed answer of a command.
