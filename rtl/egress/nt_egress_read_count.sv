@@ -20,15 +20,20 @@ module nt_egress_read_count
   localparam int CLEAR_ROWS = (CELLS_PER_BANK < RAM_TILE_DEPTH) ? CELLS_PER_BANK : RAM_TILE_DEPTH;
 
   logic [ADDR_W-1:0] clear_addr;
+  // The tiles take the clear from a copy of !clear_done, so that their write enables add no load
+  // to clear_done, which has little slack into the bank grants.
+  logic              clearing;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       clear_addr <= '0;
       clear_done <= 1'b0;
+      clearing   <= 1'b1;
     end else if (!clear_done) begin
       clear_addr <= clear_addr + 1'b1;
       if (clear_addr == ADDR_W'(CLEAR_ROWS - 1)) begin
         clear_done <= 1'b1;
+        clearing   <= 1'b0;
       end
     end
   end
@@ -104,7 +109,7 @@ module nt_egress_read_count
       .write_enable   (update_valid || !clear_done),
       .write_addr     (clear_done ? update_addr : clear_addr),
       .write_data     (clear_done ? update_data : '0),
-      .write_all_tiles(!clear_done),
+      .write_all_tiles(clearing),
       .read_enable    (multi_read),
       .read_addr      (ADDR_W'(read_cell)),
       .read_data      (count_read_data)
