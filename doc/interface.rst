@@ -97,20 +97,25 @@ Reset and initialization
 
 While ``rst_n`` is low every control register takes its reset value, every 25GMII transmit lane carries idle (``0x07`` with its control bit set), ``s_axis_tready`` and ``m_axis_tvalid`` are low and the management port accepts nothing.
 
-After ``rst_n`` rises, the block clears the RAMs whose contents matter (table valid bits, multicast read counts, counters, free lists), one entry a cycle per RAM. Initialization ends when the deepest of them is cleared. ``STATUS.INIT_DONE`` is set at that point, which is at most ``INIT_CYCLES`` cycles after the first cycle with ``rst_n`` high.
+After ``rst_n`` rises, the block clears the RAMs whose contents matter (table valid bits, multicast read counts, counters, free lists). The tables, the multicast read counts and the counter families are cleared one row of every register file tile a cycle, so each of those clears takes 128 cycles at any depth (129 for the VLAN table, which then writes VID 1). The recovery and sequence generation functions, the port counters and the gate lists are cleared one entry a cycle. Initialization ends when the longest clear ends. ``STATUS.INIT_DONE`` is set at that point, which is at most ``INIT_CYCLES`` cycles after the first cycle with ``rst_n`` high.
 
 .. list-table::
    :header-rows: 1
 
    * - Build
-     - Deepest cleared RAM
+     - Longest clear
      - ``INIT_CYCLES``
-   * - eight ports
-     - 16,384 multicast read counts a bank
-     - 16,400
-   * - four ports
-     - 32,768 multicast read counts a bank
-     - 32,784
+   * - eight ports, 4,096 streams (default)
+     - 512 recovery and sequence generation functions
+     - 528
+   * - four ports, 1,024 streams
+     - 512 recovery and sequence generation functions
+     - 528
+   * - eight ports, 8,192 streams
+     - 512 recovery and sequence generation functions
+     - 528
+
+The top-level tests read ``INIT_DONE`` set 512 to 517 cycles after reset in the default build (``make test-top_reset``, ``test-top_latency``, ``test-top_egress_reset``, ``test-top_reset_multicast`` and ``test-top_stats``), 513 in the four-port build (``make test-top_min_regression``) and 515 in the build of 8,192 streams (``make test-top_max_regression``), so each figure leaves a margin of at least 11 cycles.
 
 Until initialization ends, 25GMII receive ignores the line up to the first start character that follows the end of initialization, ``s_axis_tready`` stays low, and table commands wait. The management port accepts register transfers from the first cycle after reset ends, and reads of counters return zero during initialization. A frame being transmitted when ``rst_n`` falls is cut off, and the line goes to idle in the next cycle.
 

@@ -257,6 +257,7 @@ void Bench::wait_init() {
     if (status & 1) {
       if (axil.address_cycle > INIT_CYCLES + 4)
         error("INIT_DONE read set only at cycle " + std::to_string(axil.address_cycle));
+      note("INIT_DONE read set at cycle " + std::to_string(axil.address_cycle));
       break;
     }
     if (first_tready_cycle < axil.address_cycle)

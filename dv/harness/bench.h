@@ -43,7 +43,7 @@ constexpr int STREAM_TABLE_SIZE = NT_STREAM_TABLE_SIZE;
 constexpr int METER_COUNT = NT_METER_COUNT;
 constexpr int FRER_HISTORY = NT_FRER_HISTORY;
 constexpr int GCL_DEPTH = NT_GCL_DEPTH;
-constexpr uint64_t INIT_CYCLES = NUM_PORTS == 8 ? 16400 : 32784;
+constexpr uint64_t INIT_CYCLES = 528;
 constexpr int EXPRESS_LATENCY_BOUND = 48;
 
 struct Options {
