@@ -116,8 +116,8 @@ module nt_gate_cmd
       (cmd.table_id == TBL_GATE && cmd.index >= 16'(GATE_COUNT)) ||
       (cmd.table_id == TBL_GATE_LIST && {1'b0, cmd.index[7:0]} >= 9'(GCL_DEPTH));
 
-  // clear after reset: parameters and admin lists read as zero; both RAMs take one row of every
-  // tile a cycle and hold at least a tile's rows
+  // Parameters and admin lists are cleared to zero after reset, one row of every tile a cycle. Both
+  // RAMs hold at least a tile's rows, so the clear reaches every entry.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       clearing <= 1'b1;

@@ -74,8 +74,8 @@ module nt_meter
     end
   end
 
-  // Reset clear, one row of every tile a cycle. The count starts at the last tile's first row, so
-  // it ends at the last meter as before.
+  // Reset clear, one row of every tile a cycle. It runs over the last 128 meters, which take every
+  // row of a tile once, and ends at the last meter.
   localparam int CLEAR_ROWS = (METER_COUNT < RAM_TILE_DEPTH) ? METER_COUNT : RAM_TILE_DEPTH;
 
   logic   clearing;
