@@ -90,7 +90,7 @@ Gate control lists
 
 ``nt_gate_list`` keeps the admin list in a RAM of its own (``nt_gate_admin``, 40 bits an entry: states, operation, interval) and the oper list in one of two banks, each a pair of RAMs behind ``nt_ram_1r1w``: the entries and the runs (for every class, the open time from the entry's start to the first later entry that closes it, 32 bits a class). Register writes go to the admin RAM only. The install pass copies the admin list into the bank that is not oper, with its runs, and a swap flips the bank bit, so the admin list keeps its entries as written. The runner reads the oper bank.
 
-The admin RAM is cleared after reset, one entry a cycle, to all gates closed, operation 0 and an interval of 32. ``GCL_DATA1`` writes are refused until initialization ends, which is long after the clear. ``GCL_DATA0`` and ``GCL_DATA1`` read a window register that holds the entry at ``GCL_INDEX``. Every write that moves the index (``GCL_INDEX``, or an accepted ``GCL_DATA1``) reads the entry at the new index in its own cycle, and in the next cycle a read takes the RAM's output directly, so the window is never behind the index. The window and the install pass share the RAM's read port. The window goes first, and the pass waits a cycle for each window read, which only lengthens the placement of a swap by a few cycles.
+The admin RAM is cleared after reset, one entry a cycle, to all gates closed, operation 0 and an interval of 32. ``GCL_DATA1`` writes are refused until initialization ends, which comes after the clear because the clear takes at most 256 cycles and initialization at least 512 (interface reference, section Reset and initialization). ``GCL_DATA0`` and ``GCL_DATA1`` read a window register that holds the entry at ``GCL_INDEX``. Every write that moves the index (``GCL_INDEX``, or an accepted ``GCL_DATA1``) reads the entry at the new index in its own cycle, and in the next cycle a read takes the RAM's output directly, so the window is never behind the index. The window and the install pass share the RAM's read port. The window goes first, and the pass waits a cycle for each window read, which only lengthens the placement of a swap by a few cycles.
 
 The schedule is followed by countdowns rather than by compares with the PTP time. ``entry_step``, ``cycle_step`` and ``swap_step`` hold the nanoseconds from the next cycle's time to the end of the entry, the end of the cycle and the swap, which is the time left at the current cycle less its ``step_ns``. The new values are reduced by ``step_ns_next`` of the time interface, the step of the next cycle, as they are registered, so the test for a change in the next cycle is a sign test of a register. The run, cycle and swap close times are kept in the same form. A countdown that passes zero is reloaded with the overshoot plus the next interval, so no rounding builds up and each change lands in the first cycle whose time reaches it. Entries last at least 32 ns (12 cycles), and the entry after the current one is prefetched with its runs in the cycle after the current one starts. The bank's answer is registered as it arrives, and the close of every class that opens with the fetched entry is formed from those registers in the cycle after, 3 cycles after the entry start. Entry 0 of the oper list is cached with its first and cycle runs for the cycle restart.
 
@@ -294,7 +294,7 @@ A cell of a copy with ``copies`` equal to 1 is freed when that copy's read count
 
 A read counts only the readers whose frame had started at the grant (section Start permit). The cells that a frame read before its start reach the count through the channel's FIFO of 16 entries (``nt_egress_defer``), at most two a cycle as the editor releases them. Each bank takes one of them in a cycle whose bank read counts no reader and that follows no held bank cycle, the lowest channel first, so the count pipeline and the buffer's free port see at most one count a cycle, and the free port's slot after a held cycle stays free for a return. A frame's sop is loaded only while its channel's FIFO holds at most 8 entries, and a frame reads at most 8 cells before its start (the ring) and releases nothing else before the next sop, so the FIFO never overflows. Every cell is counted once for every copy, by a read or through the FIFO, so the counts and frees are those of a read-time count, and only a little later.
 
-After reset every count RAM is cleared, one entry a cycle. No bank read is granted until the clear ends, and ``clear_done`` rises after 16,384 cycles in the eight-port build and 32,768 in the four-port build, within the ``INIT_CYCLES`` figure of the interface reference.
+After reset every count RAM is cleared a row of its tiles at a time, so the same row of every 128-entry tile is written in one cycle (the ``write_all_tiles`` input of ``nt_ram_1r1w``). No bank read is granted until the clear ends, and ``clear_done`` rises after 128 cycles in every build, within the ``INIT_CYCLES`` figure of the interface reference.
 
 Editor
 ======

@@ -116,14 +116,15 @@ module nt_gate_cmd
       (cmd.table_id == TBL_GATE && cmd.index >= 16'(GATE_COUNT)) ||
       (cmd.table_id == TBL_GATE_LIST && {1'b0, cmd.index[7:0]} >= 9'(GCL_DEPTH));
 
-  // clear after reset: parameters and admin lists read as zero
+  // Parameters and admin lists are cleared to zero after reset, one row of every tile a cycle. Both
+  // RAMs hold at least a tile's rows, so the clear reaches every entry.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       clearing <= 1'b1;
       clear_index <= '0;
     end else if (clearing) begin
       clear_index <= clear_index + 1'b1;
-      if (clear_index == CLEAR_W'(ADMIN_DEPTH - 1)) begin
+      if (clear_index == CLEAR_W'(RAM_TILE_DEPTH - 1)) begin
         clearing <= 1'b0;
       end
     end
@@ -372,13 +373,14 @@ module nt_gate_cmd
         .DEPTH(ADMIN_DEPTH),
         .WIDTH($bits(gate_entry_t))
     ) u_admin_list (
-        .clk         (clk),
-        .write_enable(admin_write[bank]),
-        .write_addr  (admin_write_addr),
-        .write_data  (admin_write_data),
-        .read_enable (admin_read),
-        .read_addr   (admin_read_addr),
-        .read_data   (admin_read_data[bank])
+        .clk            (clk),
+        .write_enable   (admin_write[bank]),
+        .write_addr     (admin_write_addr),
+        .write_data     (admin_write_data),
+        .write_all_tiles(clearing),
+        .read_enable    (admin_read),
+        .read_addr      (admin_read_addr),
+        .read_data      (admin_read_data[bank])
     );
   end
 
@@ -408,13 +410,14 @@ module nt_gate_cmd
       .DEPTH(GATE_COUNT),
       .WIDTH(PARAM_W)
   ) u_param (
-      .clk         (clk),
-      .write_enable(param_write),
-      .write_addr  (param_write_addr),
-      .write_data  (param_write_data),
-      .read_enable (state == CMD_IDLE && cmd_valid),
-      .read_addr   (cmd.index[GATE_W-1:0]),
-      .read_data   (param_read_data)
+      .clk            (clk),
+      .write_enable   (param_write),
+      .write_addr     (param_write_addr),
+      .write_data     (param_write_data),
+      .write_all_tiles(clearing),
+      .read_enable    (state == CMD_IDLE && cmd_valid),
+      .read_addr      (cmd.index[GATE_W-1:0]),
+      .read_data      (param_read_data)
   );
 
 endmodule

@@ -172,26 +172,28 @@ module nt_fdb
       .DEPTH(FDB_SETS),
       .WIDTH(FDB_SET_BITS)
   ) u_da_copy (
-      .clk         (clk),
-      .write_enable(ram_write),
-      .write_addr  (ram_write_addr),
-      .write_data  (ram_write_data),
-      .read_enable (s2_ctl.frame),
-      .read_addr   (s2.da_set),
-      .read_data   (da_ram_data)
+      .clk            (clk),
+      .write_enable   (ram_write),
+      .write_addr     (ram_write_addr),
+      .write_data     (ram_write_data),
+      .write_all_tiles(clearing),
+      .read_enable    (s2_ctl.frame),
+      .read_addr      (s2.da_set),
+      .read_data      (da_ram_data)
   );
 
   nt_ram_1r1w #(
       .DEPTH(FDB_SETS),
       .WIDTH(FDB_SET_BITS)
   ) u_sa_copy (
-      .clk         (clk),
-      .write_enable(ram_write),
-      .write_addr  (ram_write_addr),
-      .write_data  (ram_write_data),
-      .read_enable (s2_ctl.frame || s2_ctl.kind != MAINT_NONE),
-      .read_addr   (s2.sa_set),
-      .read_data   (sa_ram_data)
+      .clk            (clk),
+      .write_enable   (ram_write),
+      .write_addr     (ram_write_addr),
+      .write_data     (ram_write_data),
+      .write_all_tiles(clearing),
+      .read_enable    (s2_ctl.frame || s2_ctl.kind != MAINT_NONE),
+      .read_addr      (s2.sa_set),
+      .read_data      (sa_ram_data)
   );
 
   // cycle 3: the sets as the writes still in flight leave them
@@ -403,14 +405,14 @@ module nt_fdb
     end
   end
 
-  // clear the valid bits after reset
+  // clear the valid bits after reset, one row of every tile a cycle
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       clearing <= 1'b1;
       clear_index <= '0;
     end else if (clearing) begin
       clear_index <= clear_index + 1'b1;
-      if (clear_index == fdb_set_index_t'(FDB_SETS - 1)) begin
+      if (clear_index == fdb_set_index_t'(RAM_TILE_DEPTH - 1)) begin
         clearing <= 1'b0;
       end
     end
