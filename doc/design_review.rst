@@ -36,8 +36,8 @@ The plan was reviewed before design work by reviewers who had only the requireme
    * - R5
      - In the four-port build a clear of 16,384 cycles leaves half of the 32,768 read counts of a bank stale, and a stale count later frees a multicast cell early and again.
      - high
-     - Initialization lasts as long as the deepest cleared RAM, stated for each build.
-     - ``egress_4p`` (count clear of 32,768 entries, reset under traffic) and ``buffer4`` (reset in mid-traffic with multicast); ``top_reset_multicast`` (reset while multicast copies wait on held ports with one or no copy read, then 1,161 frames of 60 cells to two ports each, from every express and preemptable channel and the host, which take 17,415 cells of every bank of 16,384, so every cell is written and read again by a multicast frame)
+     - Initialization lasts until the longest clear ends, stated for each build. The read counts are cleared one row of every RAM tile a cycle, so all 32,768 entries take 128 cycles.
+     - ``egress_4p`` (count clear of 32,768 entries, reset under traffic), ``ram_1r1w`` and ``ram_1r1w_tiles`` (the clear through every tile row, then every entry read back) and ``buffer4`` (reset in mid-traffic with multicast); ``top_reset_multicast`` (reset while multicast copies wait on held ports with one or no copy read, then 1,161 frames of 60 cells to two ports each, from every express and preemptable channel and the host, which take 17,415 cells of every bank of 16,384, so every cell is written and read again by a multicast frame)
    * - R6
      - Two-cell frames alternating between a congested port and another port, with fixed bank rotation, put every frame of the congested port in two banks, which run out while the pool has room, and an unrelated stream loses frames.
      - high
