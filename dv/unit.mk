@@ -1,4 +1,4 @@
-# registering a test (FLAGS, TIMEOUT in seconds, SEED and SIM are optional)
+# registering a test (FLAGS, TIMEOUT in seconds, SEED, SIM and plusargs in ARGS are optional)
 #   fifo_TOP = tb_nt_fifo
 #   fifo_FILES = -f $(RTL_DIR)/common/common.f dv/unit/common/tb_nt_fifo.sv
 #   fifo_FLAGS = -GDEPTH=5
@@ -35,8 +35,8 @@ build-$(1):
 	$$(sim_compiler_$$(or $$($(1)_SIM),$$(SIM))) $$(UNIT_FLAGS) $$(COVERAGE_FLAGS) $$(LINT_CFG) --top-module $$($(1)_TOP) -Mdir $$($(1)_DIR)/obj $$($(1)_FLAGS) $$($(1)_FILES)
 
 run-$(1):
-	$$($(1)_DIR)/obj/V$$($(1)_TOP) $$(call unit_run_args,$(1)) $$(call unit_coverage_args,$$($(1)_DIR))
+	$$($(1)_DIR)/obj/V$$($(1)_TOP) $$(call unit_run_args,$(1)) $$($(1)_ARGS) $$(call unit_coverage_args,$$($(1)_DIR))
 
 test-$(1): build-$(1)
-	$$($(1)_DIR)/obj/V$$($(1)_TOP) $$(call unit_run_args,$(1)) $$(call unit_coverage_args,$$($(1)_DIR))
+	$$($(1)_DIR)/obj/V$$($(1)_TOP) $$(call unit_run_args,$(1)) $$($(1)_ARGS) $$(call unit_coverage_args,$$($(1)_DIR))
 endef
