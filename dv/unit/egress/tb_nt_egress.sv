@@ -3,10 +3,6 @@ module tb_nt_egress;
 
   parameter int NUM_PORTS = 8;
   parameter int RANDOM_FRAMES = 3000;
-  // runs the strip scenario alone, which the other scenarios leave out for run time
-  parameter bit STRIP_ONLY = 1'b0;
-  // runs the third-cell scenario alone, with random R-TAG edits and then every R-TAG kept
-  parameter bit THIRD_ONLY = 1'b0;
 
   localparam int NUM_BANKS = NUM_PORTS / 2;
   localparam int NUM_CHANNELS = 2 * NUM_PORTS + 1;
@@ -1550,8 +1546,9 @@ module tb_nt_egress;
       end
       drop_events[q] = 0;
     end
+    // +scenario=strip and +scenario=third run scenarios that the full run leaves out for run time
     if (!$value$plusargs("scenario=%s", scenario)) begin
-      scenario = STRIP_ONLY ? "strip" : THIRD_ONLY ? "third" : "all";
+      scenario = "all";
     end
     trace = $test$plusargs("trace");
     check_gap = 1'b1;

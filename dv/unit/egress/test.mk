@@ -28,13 +28,15 @@ $(eval $(call unit_test,egress_seed21))
 # every frame stripped at line rate on every port, without the stripped frame's extra cycle
 egress_strip_TOP = $(egress_TOP)
 egress_strip_FILES = $(egress_FILES)
-egress_strip_FLAGS = $(egress_FLAGS) -GSTRIP_ONLY=1
+egress_strip_FLAGS = $(egress_FLAGS)
+egress_strip_ARGS = +scenario=strip
 egress_strip_TIMEOUT = 1800
 $(eval $(call unit_test,egress_strip))
 
 egress_strip_4p_TOP = $(egress_TOP)
 egress_strip_4p_FILES = $(egress_FILES)
-egress_strip_4p_FLAGS = $(egress_4p_FLAGS) -GSTRIP_ONLY=1
+egress_strip_4p_FLAGS = $(egress_4p_FLAGS)
+egress_strip_4p_ARGS = +scenario=strip
 egress_strip_4p_TIMEOUT = 1800
 $(eval $(call unit_test,egress_strip_4p))
 
@@ -43,12 +45,14 @@ $(eval $(call unit_test,egress_strip_4p))
 # eight-port build
 egress_third_4p_TOP = $(egress_TOP)
 egress_third_4p_FILES = $(egress_FILES)
-egress_third_4p_FLAGS = $(egress_4p_FLAGS) -GTHIRD_ONLY=1
+egress_third_4p_FLAGS = $(egress_4p_FLAGS)
+egress_third_4p_ARGS = +scenario=third
 egress_third_4p_TIMEOUT = 1800
 $(eval $(call unit_test,egress_third_4p))
 
 egress_third_TOP = $(egress_TOP)
 egress_third_FILES = $(egress_FILES)
-egress_third_FLAGS = $(egress_FLAGS) -GTHIRD_ONLY=1
+egress_third_FLAGS = $(egress_FLAGS)
+egress_third_ARGS = +scenario=third
 egress_third_TIMEOUT = 1800
 $(eval $(call unit_test,egress_third))
