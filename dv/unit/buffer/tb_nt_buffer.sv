@@ -1,9 +1,7 @@
 module tb_nt_buffer
   import nt_pkg::*;
 #(
-    parameter int NUM_PORTS  = 8,
-    parameter int RUN_CYCLES = 20000,
-    parameter bit STRIPE     = 1'b0
+    parameter int NUM_PORTS = 8
 );
 
   localparam int NUM_BANKS = NUM_PORTS / 2;
@@ -1325,19 +1323,23 @@ module tb_nt_buffer
   end
 
   initial begin
+    int run_cycles;
     failed_scenarios = 0;
     rst_n = 1'b0;
-    if (STRIPE) begin
+    if (!$value$plusargs("run_cycles=%d", run_cycles)) begin
+      run_cycles = 20000;
+    end
+    if ($test$plusargs("stripe")) begin
       run_scenario("stripe", STRIPE_RUN);
     end else begin
-      run_scenario("random", RUN_CYCLES);
-      run_scenario("align", RUN_CYCLES);
-      run_scenario("line", RUN_CYCLES);
-      run_scenario("imbalance", 3 * RUN_CYCLES);
-      run_scenario("flood", 2 * RUN_CYCLES);
-      run_scenario("hold", RUN_CYCLES);
-      run_scenario("frees", RUN_CYCLES);
-      run_scenario("banks", RUN_CYCLES);
+      run_scenario("random", run_cycles);
+      run_scenario("align", run_cycles);
+      run_scenario("line", run_cycles);
+      run_scenario("imbalance", 3 * run_cycles);
+      run_scenario("flood", 2 * run_cycles);
+      run_scenario("hold", run_cycles);
+      run_scenario("frees", run_cycles);
+      run_scenario("banks", run_cycles);
     end
     if (failed_scenarios != 0) begin
       $fatal(1, "FAIL: %0d scenarios", failed_scenarios);

@@ -9,19 +9,20 @@ BUFFER_TB_FILES = -f $(RTL_DIR)/pkg/pkg.f -f $(RTL_DIR)/if/if.f -f $(RTL_DIR)/co
 # random traffic with a reset, worst write alignment, bank imbalance, floods
 buffer_TOP = tb_nt_buffer
 buffer_FILES = $(BUFFER_TB_FILES)
-buffer_FLAGS = -GRUN_CYCLES=20000 -MAKEFLAGS OPT_FAST=-O1
+buffer_FLAGS = -MAKEFLAGS OPT_FAST=-O1
 buffer_TIMEOUT = 900
 $(eval $(call unit_test,buffer))
 
 buffer4_TOP = tb_nt_buffer
 buffer4_FILES = $(BUFFER_TB_FILES)
-buffer4_FLAGS = -GNUM_PORTS=4 -GRUN_CYCLES=20000 -MAKEFLAGS OPT_FAST=-O1
+buffer4_FLAGS = -GNUM_PORTS=4 -MAKEFLAGS OPT_FAST=-O1
 buffer4_TIMEOUT = 900
 $(eval $(call unit_test,buffer4))
 
 # short frames kept by first bank, then long frames: allocation against the headroom
 buffer_stripe_TOP = tb_nt_buffer
 buffer_stripe_FILES = $(BUFFER_TB_FILES)
-buffer_stripe_FLAGS = -GSTRIPE=1 -MAKEFLAGS OPT_FAST=-O1
+buffer_stripe_FLAGS = -MAKEFLAGS OPT_FAST=-O1
+buffer_stripe_ARGS = +stripe
 buffer_stripe_TIMEOUT = 900
 $(eval $(call unit_test,buffer_stripe))
