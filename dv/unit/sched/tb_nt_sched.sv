@@ -2,8 +2,6 @@ module tb_nt_sched;
   import nt_pkg::*;
 
   parameter int GCL_DEPTH = 64;
-  // run only the start permit cases in which a frame that cannot start goes back to its queue
-  parameter bit RETURN_ONLY = 1'b0;
 
   localparam int NUM_PORTS = 4;
   localparam int NUM_BANKS = NUM_PORTS / 2;
@@ -1195,7 +1193,9 @@ module tb_nt_sched;
     do_reset();
     check_cleared();
 
-    if (RETURN_ONLY) begin
+    // +return_only runs only the start permit cases in which a frame that cannot start goes back to
+    // its queue
+    if ($test$plusargs("return_only")) begin
       scenario_s3_return(1'b1);
       scenario_s3_return(1'b0);
       $display("deferred count FIFO fill at most %0d of 16", defer_fill);

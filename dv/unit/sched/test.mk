@@ -18,7 +18,8 @@ $(eval $(call unit_test,sched_gcl256))
 # a frame that cannot start goes back to its queue and does not hold its MAC
 sched_return_TOP = $(sched_TOP)
 sched_return_FILES = $(sched_FILES)
-sched_return_FLAGS = -GRETURN_ONLY=1 -MAKEFLAGS OPT_FAST=-O1
+sched_return_FLAGS = -MAKEFLAGS OPT_FAST=-O1
+sched_return_ARGS = +return_only
 $(eval $(call unit_test,sched_return))
 
 # register bus answers
