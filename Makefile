@@ -68,11 +68,12 @@ elab-%:
 # The longest tests start first, so the run does not end waiting on one of them. Under Verilator the
 # default build's first test and the slowest unit tests start early, the first tests of the other two
 # top-level builds start after the unit tests, since the builds compile one at a time, and the other
-# top-level tests start last, so that none of them holds a job while it waits for its build.
-SLOW_TESTS = top_meter_rate egress egress_seed21 top_stream_table top_min_stream_stash \
+# top-level tests start last, so that none of them holds a job while it waits for its build. For the
+# same reason a unit test that runs another test's build starts a few jobs after that test.
+SLOW_TESTS = top_meter_rate egress top_stream_table egress_seed21 top_min_stream_stash \
   top_stream_command_bounds top_bank_admission top_stream_gate_time_change top_random_init top_line_rate \
   top_no_buffer buffer sched egress_4p buffer4 top_stream_gate_all top_express_busy_banks top_sched_gates
-COVERAGE_SLOW_TESTS = top_meter_rate buffer buffer4 egress egress_seed21
+COVERAGE_SLOW_TESTS = top_meter_rate egress buffer egress_4p buffer4 egress_seed21
 COVERAGE_BUILDERS = top_min_regression top_max_regression
 TEST_ORDER = $(filter $(TESTS),$(SLOW_TESTS)) $(filter-out $(SLOW_TESTS),$(TESTS))
 COVERAGE_FIRST = $(filter $(TESTS),$(COVERAGE_SLOW_TESTS))

@@ -20,9 +20,7 @@ buffer4_TIMEOUT = 900
 $(eval $(call unit_test,buffer4))
 
 # short frames kept by first bank, then long frames: allocation against the headroom
-buffer_stripe_TOP = tb_nt_buffer
-buffer_stripe_FILES = $(BUFFER_TB_FILES)
-buffer_stripe_FLAGS = -MAKEFLAGS OPT_FAST=-O1
+buffer_stripe_BUILD = buffer
 buffer_stripe_ARGS = +stripe
 buffer_stripe_TIMEOUT = 900
 $(eval $(call unit_test,buffer_stripe))

@@ -18,24 +18,18 @@ egress_4p_TIMEOUT = 1800
 $(eval $(call unit_test,egress_4p))
 
 # a seed whose line-rate scenario meets the transmit gap after a short last cell
-egress_seed21_TOP = $(egress_TOP)
-egress_seed21_FILES = $(egress_FILES)
-egress_seed21_FLAGS = $(egress_FLAGS)
+egress_seed21_BUILD = egress
 egress_seed21_SEED = 21
 egress_seed21_TIMEOUT = 1800
 $(eval $(call unit_test,egress_seed21))
 
 # every frame stripped at line rate on every port, without the stripped frame's extra cycle
-egress_strip_TOP = $(egress_TOP)
-egress_strip_FILES = $(egress_FILES)
-egress_strip_FLAGS = $(egress_FLAGS)
+egress_strip_BUILD = egress
 egress_strip_ARGS = +scenario=strip
 egress_strip_TIMEOUT = 1800
 $(eval $(call unit_test,egress_strip))
 
-egress_strip_4p_TOP = $(egress_TOP)
-egress_strip_4p_FILES = $(egress_FILES)
-egress_strip_4p_FLAGS = $(egress_4p_FLAGS)
+egress_strip_4p_BUILD = egress_4p
 egress_strip_4p_ARGS = +scenario=strip
 egress_strip_4p_TIMEOUT = 1800
 $(eval $(call unit_test,egress_strip_4p))
@@ -43,16 +37,12 @@ $(eval $(call unit_test,egress_strip_4p))
 # the third-cell scenario, with random R-TAG edits and then every R-TAG kept, which meets a late
 # sop behind a three-cell frame in the four-port build and behind aligned first cells in the
 # eight-port build
-egress_third_4p_TOP = $(egress_TOP)
-egress_third_4p_FILES = $(egress_FILES)
-egress_third_4p_FLAGS = $(egress_4p_FLAGS)
+egress_third_4p_BUILD = egress_4p
 egress_third_4p_ARGS = +scenario=third
 egress_third_4p_TIMEOUT = 1800
 $(eval $(call unit_test,egress_third_4p))
 
-egress_third_TOP = $(egress_TOP)
-egress_third_FILES = $(egress_FILES)
-egress_third_FLAGS = $(egress_FLAGS)
+egress_third_BUILD = egress
 egress_third_ARGS = +scenario=third
 egress_third_TIMEOUT = 1800
 $(eval $(call unit_test,egress_third))

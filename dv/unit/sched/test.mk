@@ -16,9 +16,7 @@ sched_gcl256_FLAGS = -GGCL_DEPTH=256 -MAKEFLAGS OPT_FAST=-O1
 $(eval $(call unit_test,sched_gcl256))
 
 # a frame that cannot start goes back to its queue and does not hold its MAC
-sched_return_TOP = $(sched_TOP)
-sched_return_FILES = $(sched_FILES)
-sched_return_FLAGS = -MAKEFLAGS OPT_FAST=-O1
+sched_return_BUILD = sched
 sched_return_ARGS = +return_only
 $(eval $(call unit_test,sched_return))
 
