@@ -29,6 +29,11 @@ COVERAGE_FLAGS_ON = --coverage-line --coverage-user -Wno-UNOPTFLAT
 COVERAGE_FLAGS = $(if $(filter 1,$(COVERAGE)),$(COVERAGE_FLAGS_ON))
 unit_coverage_args = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(1)/coverage.dat)
 
+# Under Verilator with coverage a build at -O0 takes less processor time to compile than at the default
+# -Os or with -O1 on the evaluation code, and runs several times slower. The builds whose runs are short
+# take it; the egress and scheduler builds keep -O1 on the evaluation code.
+UNIT_OPT_O0 = -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
 # A test's build folder is that of the test it names in NAME_BUILD, or its own. Tests of one build
 # that start together take a lock on the build, so one compiles and the others wait and find it up to
 # date. The compile command is kept beside the executable, so a change of command also rebuilds it.

@@ -9,7 +9,7 @@ BUFFER_TB_FILES = -f $(RTL_DIR)/pkg/pkg.f -f $(RTL_DIR)/if/if.f -f $(RTL_DIR)/co
 # random traffic with a reset, worst write alignment, bank imbalance, floods
 buffer_TOP = tb_nt_buffer
 buffer_FILES = $(BUFFER_TB_FILES)
-buffer_FLAGS = -MAKEFLAGS OPT_FAST=-O1
+buffer_FLAGS = $(UNIT_OPT_O0)
 buffer_TIMEOUT = 900
 $(eval $(call unit_test,buffer))
 

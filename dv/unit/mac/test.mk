@@ -7,6 +7,7 @@ $(eval $(call unit_test,mac_port))
 # timestamp offset with sums on every seconds boundary
 ts_offset_TOP = tb_nt_ts_offset
 ts_offset_FILES = -f $(RTL_DIR)/pkg/pkg.f $(RTL_DIR)/mac/nt_ts_offset.sv $(RTL_DIR)/mac/nt_elapsed_offset.sv dv/unit/mac/tb_nt_ts_offset.sv
+ts_offset_FLAGS = $(UNIT_OPT_O0)
 $(eval $(call unit_test,ts_offset))
 
 # MAC merge between two ports, with a line model and a model transmitter

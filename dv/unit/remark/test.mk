@@ -2,7 +2,7 @@ remark_TOP = tb_nt_remark
 remark_FILES = -f $(RTL_DIR)/pkg/pkg.f -f $(RTL_DIR)/if/if.f -f $(RTL_DIR)/common/common.f \
   $(RTL_DIR)/egress/nt_egress_remark_regs.sv $(RTL_DIR)/egress/nt_egress_edit.sv \
   dv/unit/remark/tb_nt_remark.sv
-remark_FLAGS = --timing
+remark_FLAGS = --timing $(UNIT_OPT_O0)
 $(eval $(call unit_test,remark))
 
 remark_p4_TOP = $(remark_TOP)

@@ -4,7 +4,7 @@ stats_family_FILES = -f $(RTL_DIR)/pkg/pkg.f -f $(RTL_DIR)/if/if.f -f $(RTL_DIR)
   $(RTL_DIR)/check/nt_stats_family_check.sv $(RTL_DIR)/check/nt_stats_bind.sv \
   $(RTL_DIR)/check/nt_reg_bus_ack_check.sv $(RTL_DIR)/check/nt_reg_bus_bind.sv \
   dv/unit/stats_family/tb_nt_stats_family.sv dv/unit/stats_family/tb_nt_stats_family.cpp
-stats_family_FLAGS = --timing
+stats_family_FLAGS = --timing $(UNIT_OPT_O0)
 stats_family_TIMEOUT = 900
 $(eval $(call unit_test,stats_family))
 

@@ -7,6 +7,7 @@ stream_gate_FILES = -f $(RTL_DIR)/pkg/pkg.f -f $(RTL_DIR)/if/if.f -f $(RTL_DIR)/
   $(addprefix $(RTL_DIR)/check/nt_stream_,gate_check.sv filter_check.sv) \
   $(RTL_DIR)/check/nt_filter_gate_bind.sv \
   dv/unit/stream_gate/stream_gate_ref_pkg.sv dv/unit/stream_gate/tb_nt_stream_gate.sv
+stream_gate_FLAGS = $(UNIT_OPT_O0)
 stream_gate_TIMEOUT = 600
 $(eval $(call unit_test,stream_gate))
 
