@@ -15,7 +15,7 @@ $(eval $(call unit_test,buffer))
 
 buffer4_TOP = tb_nt_buffer
 buffer4_FILES = $(BUFFER_TB_FILES)
-buffer4_FLAGS = -GNUM_PORTS=4 -MAKEFLAGS OPT_FAST=-O1
+buffer4_FLAGS = -GNUM_PORTS=4 $(UNIT_OPT_O0)
 buffer4_TIMEOUT = 900
 $(eval $(call unit_test,buffer4))
 
