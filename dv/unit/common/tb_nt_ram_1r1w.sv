@@ -42,9 +42,9 @@ module tb_nt_ram_1r1w;
   int unsigned             reads_checked = 0;
 
   function automatic logic [WIDTH-1:0] random_data();
-    logic [WIDTH-1:0] value;
-    for (int bit_index = 0; bit_index < WIDTH; bit_index += 32) value[bit_index+:32] = $urandom();
-    return value;
+    logic [((WIDTH + 31) / 32) * 32-1:0] value;
+    for (int word = 0; word < (WIDTH + 31) / 32; word++) value[word*32+:32] = $urandom();
+    return value[WIDTH-1:0];
   endfunction
 
   // the read takes the contents before this cycle's write
