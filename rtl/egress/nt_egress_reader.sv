@@ -296,6 +296,20 @@ module nt_egress_reader
   assign rsp_taken = rsp_arrive & ~in_flight_stale;
   assign words_in_cell = in_frame ? word_index[1:0] : 2'd0;
 
+  // Ring slot of each read in flight, and the reads that land there. The response is taken in
+  // only after the slot select, which keeps it off the select on its way to the start threshold.
+  logic [SLOTS-1:0][NUM_BANKS-1:0] slot_read;
+  logic [SLOTS-1:0][NUM_BANKS-1:0] slot_landing;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        slot_read[s][b] = in_flight_slot[b] == SLOT_W'(s);
+        slot_landing[s][b] = slot_read[s][b] && !in_flight_discard[b];
+      end
+    end
+  end
+
   // The editor of a frame whose tag is popped takes half of the next stored word with each beat,
   // so from the cycle it loads the sop beat it needs every later word one beat sooner than the
   // word index says. The head frame's own cells count this before its sop too, which keeps the
@@ -474,8 +488,10 @@ module nt_egress_reader
 
   // frame list
   logic frame_push;
+  logic push_head;
 
   assign frame_push = load && !load_discard;
+  assign push_head = frame_count == 2'd0 || (frame_count == 2'd1 && frame_done);
   assign frame_valid = frame_count != 2'd0;
   assign frame_length = frame_entry[0].desc.length;
   assign frame_src_port = frame_entry[0].desc.src_port;
@@ -496,7 +512,7 @@ module nt_egress_reader
       frame_entry[0] <= frame_entry[1];
     end
     if (frame_push) begin
-      if (frame_count == 2'd0 || (frame_count == 2'd1 && frame_done)) begin
+      if (push_head) begin
         frame_entry[0] <= '{desc: load_desc, index: load_index, tclass: load_class, base: alloc_seq};
       end else begin
         frame_entry[1] <= '{desc: load_desc, index: load_index, tclass: load_class, base: alloc_seq};
@@ -533,7 +549,7 @@ module nt_egress_reader
         read_done <= read_done_now;
       end
       if (frame_push) begin
-        if (frame_count == 2'd0 || (frame_count == 2'd1 && frame_done)) begin
+        if (push_head) begin
           read_done[0] <= 1'b0;
         end else begin
           read_done[1] <= 1'b0;
@@ -597,11 +613,9 @@ module nt_egress_reader
           slot_valid[s] <= 1'b0;
         end
       end
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        for (int s = 0; s < SLOTS; s++) begin
-          if (rsp_taken[b] && !in_flight_discard[b] && in_flight_slot[b] == SLOT_W'(s)) begin
-            slot_valid[s] <= 1'b1;
-          end
+      for (int s = 0; s < SLOTS; s++) begin
+        if ((slot_landing[s] & rsp_taken) != '0) begin
+          slot_valid[s] <= 1'b1;
         end
       end
       if (withdrawing) begin
@@ -736,8 +750,8 @@ module nt_egress_reader
       write_bank = '0;
       write_defer = in_flight_defer[0];
       for (int b = 0; b < NUM_BANKS; b++) begin
-        if (rsp_taken[b] && in_flight_slot[b] == SLOT_W'(s)) begin
-          write = !in_flight_discard[b];
+        if (rsp_taken[b] && slot_read[s][b]) begin
+          write = slot_landing[s][b];
           write_data = rsp_data[b];
           write_cell = in_flight_cell[b];
           write_bank = NB_W'(b);
@@ -792,14 +806,7 @@ module nt_egress_reader
   // the start threshold met in the next cycle by the first cell's response, from registers only
   logic first_landing;
 
-  always_comb begin
-    first_landing = 1'b0;
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      if (rsp_taken[b] && !in_flight_discard[b] && in_flight_slot[b] == oldest_slot) begin
-        first_landing = 1'b1;
-      end
-    end
-  end
+  assign first_landing = (slot_landing[oldest_slot] & rsp_taken) != '0;
 
   assign start_next = frame_valid && !in_frame && oldest == head_base && defer_room
       && first_landing && (start_needed & ~slot_valid & ~start_first & ~slot_in_flight) == '0;
