@@ -101,7 +101,7 @@ Guard bands
 
 Each class has four close times kept as countdowns: the run close, loaded when the class opens at an entry start or a cycle start, the cycle close (next cycle start plus the class's open run from entry 0), the swap close (swap time plus the open run from the new list's entry 0) and the replacement close (replacement time plus the open run from the oper list's entry 0). The registered close time of the class is the least of the four, formed as the least of two pairs. Every value that a list start or an entry change loads into them is kept ready in a countdown of its own, so the close time is selected from registers with no add in front of the compares. The swap and the next cycle start each keep the first close of the list and the close one cycle later, and the run close of every class that opens with the prefetched entry is formed in the cycle after its runs arrive. The head frame's guard duration, ``ceil((length + 22) * 82 / 256)`` ns, is computed at enqueue and kept in the queue: the link RAM carries the successor's duration, so the new head's duration is known in the cycle the head moves. Eligibility is then one compare of two registered values, which keeps the time compare out of the selection path.
 
-Review case R1 follows from the swap close. With class 3 open in every entry of the running list its run and cycle closes are infinite, but once the swap at T is armed the swap close is T, because class 3 is closed in the new list's entry 0, and a 1,500-byte frame (488 ns) at T - 200 ns fails the compare. While the swap time is being placed the swap close is infinite, which is safe because the swap is at least 2,048 ns away and a placement takes at most 260 cycles including the install pass of 256 entries. Each ``GCL_INDEX`` write to the port meanwhile delays the pass by a cycle, so with such a write in every other cycle the placement takes at most 388 cycles (993 ns).
+Review case R1 follows from the swap close. With class 3 open in every entry of the running list its run and cycle closes are infinite, but once the swap at T is armed the swap close is T, because class 3 is closed in the new list's entry 0, and a 1,500-byte frame (488 ns) at T - 200 ns fails the compare. The swap close also applies before the first swap, while no list runs and every gate is open, as long as ``GATE_ENABLE`` is set. A frame picked in the last cycles before that swap would otherwise start with an infinite close time and run into a gate that the new list closes at T. With ``GATE_ENABLE`` clear the gates stay open across the swap, so the close time stays infinite. While the swap time is being placed the swap close is infinite, which is safe because the swap is at least 2,048 ns away and a placement takes at most 260 cycles including the install pass of 256 entries. Each ``GCL_INDEX`` write to the port meanwhile delays the pass by a cycle, so with such a write in every other cycle the placement takes at most 388 cycles (993 ns).
 
 Start permit
 ============
@@ -491,6 +491,8 @@ The scheduler testbench (``dv/unit/sched``) drives the four-port ``nt_egress`` w
      - every admin entry of every port read as cleared after reset, a list read back with a swap pending and after it, the window after a ``GCL_DATA1`` write, two entries rewritten alone and the list read back and swapped again
    * - lists
      - a list of one entry and a list of ``GCL_DEPTH`` entries of 32 to 64 ns, class 4 closed in every entry and never sent
+   * - swap edge
+     - a list that closes class 7 for 500 ns at T is installed on all four ports, and a 100-byte class 7 frame is queued on each port in each of the 64 cycles from 48 cycles before T, four cycles a swap. Every frame must end before T or start once class 7 opens again, with no overrun, first with no list running before T (a reset before each swap) and then from a running list that keeps class 7 open
    * - reset
      - reset in mid-traffic, then traffic with every gate open
    * - mixed

@@ -509,6 +509,9 @@ module nt_gate_list
     // The swap and replacement closes are taken from their registers: a close just placed
     // counts a cycle later, which is safe as the start lies at least 2,048 ns ahead, and one
     // just ended counts a cycle longer, which only closes earlier.
+    // Before the first swap no list runs and every gate is open, yet the swap close still
+    // applies while the gates are enabled. Otherwise a frame picked in the last cycles before
+    // the swap would run into a gate that the new list closes.
     running_next = installed_next && admin.enable;
     for (int c = 0; c < NUM_CLASSES; c++) begin
       time_left_t list_close;
@@ -517,7 +520,7 @@ module nt_gate_list
       start_close = time_min(swap_close_step[c], restart_close_step[c]);
       close_next[c] = time_min(list_close, start_close);
       if (!running_next) begin
-        close_next[c] = TIME_NEVER;
+        close_next[c] = admin.enable ? start_close : TIME_NEVER;
       end
     end
   end

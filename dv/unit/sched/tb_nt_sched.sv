@@ -723,6 +723,77 @@ module tb_nt_sched;
     cfg.port[1].preemptable_classes = 8'h0F;
   endtask
 
+  // A class 7 frame queued in each of the last cycles before a swap whose list closes class 7
+  // in entry 0, on all four ports at once, one cycle apart. Each frame must end before the swap
+  // or wait until class 7 opens again. The sweep runs once with no list before the swap (after a
+  // reset) and once with a running list that keeps class 7 open.
+  localparam int EDGE_LENGTH = 100;
+  localparam int EDGE_FIRST = 48;
+  localparam int EDGE_CYCLES = 64;
+  localparam longint EDGE_CLOSED = 500;
+
+  function automatic list_c edge_list(longint base, bit closing);
+    list_c l = new_list(base, 2_000);
+    if (closing) begin
+      add_entry(l, 'h7F, OP_SET, EDGE_CLOSED);
+      add_entry(l, 'hFF, OP_SET, 2_000 - EDGE_CLOSED);
+    end else begin
+      add_entry(l, 'hFF, OP_SET, 2_000);
+    end
+    return l;
+  endfunction
+
+  task automatic scenario_swap_edge(bit running);
+    string name = running ? "swap edge from a running list" : "swap edge";
+    int unsigned crossed = 0;
+    int unsigned overruns = overrun_events;
+    for (int first = 0; first < EDGE_CYCLES; first += NUM_PORTS) begin
+      list_c closing;
+      longint swap_time;
+      frame_c sent[NUM_PORTS];
+      if (running) begin
+        list_c open_list = edge_list(tau + 2_600, 1'b0);
+        for (int p = 0; p < NUM_PORTS; p++) install(p, open_list);
+        wait_until(installs[NUM_PORTS-1][$].start + 100);
+      end else begin
+        do_reset();
+      end
+      closing = edge_list(tau + 2_600, 1'b1);
+      for (int p = 0; p < NUM_PORTS; p++) install(p, closing);
+      swap_time = installs[0][$].start;
+      for (int p = 1; p < NUM_PORTS; p++) begin
+        if (installs[p][$].start != swap_time) fail("swap edge: ports swap at different times");
+      end
+      wait_until(swap_time - longint'(EDGE_FIRST - first) * 256 / 100);
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        enqueue(p, 7, EDGE_LENGTH);
+        sent[p] = frames[next_id];
+      end
+      drain(4_000);
+      wait_until(swap_time + EDGE_CLOSED);
+      if (frames.size() != 0) fail($sformatf("%s: %0d frames left", name, frames.size()));
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        longint start_time = sent[p].start_time;
+        longint end_time = start_time + longint'(start_duration(EDGE_LENGTH));
+        if (start_time < swap_time + EDGE_CLOSED && end_time > swap_time) begin
+          crossed++;
+          fail($sformatf(
+               "%s: class 7 frame queued %0d cycles before the swap at %0d ran from %0d to %0d",
+               name,
+               EDGE_FIRST - first - p,
+               swap_time,
+               start_time,
+               end_time
+               ));
+        end
+      end
+    end
+    if (overrun_events != overruns)
+      fail($sformatf("%s: %0d overruns", name, overrun_events - overruns));
+    $display("%s: %0d frames queued from %0d cycles before the swap, %0d into the closed gate",
+             name, EDGE_CYCLES, EDGE_FIRST, crossed);
+  endtask
+
   // S3: preemptable class 0 selected early, express traffic holds the wire past its close
   task automatic scenario_s3();
     list_c l = new_list(tau + 10_000, 10_000);
@@ -1214,6 +1285,8 @@ module tb_nt_sched;
     scenario_s2_pending();
     scenario_admin_read();
     scenario_lists();
+    scenario_swap_edge(1'b0);
+    scenario_swap_edge(1'b1);
     scenario_reset();
     scenario_mixed();
     scenario_cbs(32'd1_310_720, 1000, 32'd26_214, 400);
