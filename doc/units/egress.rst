@@ -502,7 +502,7 @@ The scheduler testbench (``dv/unit/sched``) drives the four-port ``nt_egress`` w
 
 The realized rate is the bits the class sent (8 a byte and 192 a frame) plus the change of its credit over the window, against the idle slope times the window. ``sched_gcl16`` and ``sched_gcl256`` run the same testbench with the smallest and largest list depth.
 
-Results at seed 1 in Verilator (``make test-sched SIM=verilator`` and ``make test-sched_return SIM=verilator``). The same runs under the default simulator (``make test-sched``, ``make test-sched_return``) pass with the same figures.
+Results at seed 1 in Verilator (``make test-sched SIM=verilator`` and ``make test-sched_return SIM=verilator``). The same runs under the default simulator (``make test-sched``, ``make test-sched_return``) pass. Their stimulus is drawn differently, so ``make test-sched`` checks 4,069,268 port-cycles with 2,143 gate changes and its S3 frame starts 8,017 ns after the close. The other figures are the same.
 
 .. list-table::
    :header-rows: 1
@@ -515,10 +515,13 @@ Results at seed 1 in Verilator (``make test-sched SIM=verilator`` and ``make tes
      - 7
    * - gate states and hold against the reference
      - no difference
-     - 3,852,576 port-cycles, 1,762 changes, none differ
+     - 3,963,476 port-cycles, 2,093 changes, none differ
    * - frame starts into a closed gate
      - none
-     - 0 of 2,932
+     - 0 of 3,060
+   * - swap edge, class 7 frames on the line while class 7 is closed, with no list before the swap and from a running list
+     - none
+     - 0 of 64 and 0 of 64
    * - S3 frame start after its gate closed
      - in the next window, which opens 8,000 ns after the close
      - 8,018 ns

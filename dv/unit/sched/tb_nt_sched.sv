@@ -764,7 +764,7 @@ module tb_nt_sched;
       for (int p = 1; p < NUM_PORTS; p++) begin
         if (installs[p][$].start != swap_time) fail("swap edge: ports swap at different times");
       end
-      wait_until(swap_time - longint'(EDGE_FIRST - first) * 256 / 100);
+      wait_until(swap_time - (longint'(EDGE_FIRST) - longint'(first)) * 256 / 100);
       for (int p = 0; p < NUM_PORTS; p++) begin
         enqueue(p, 7, EDGE_LENGTH);
         sent[p] = frames[next_id];
