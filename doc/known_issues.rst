@@ -105,6 +105,8 @@ Weaknesses
      - The line model, the model transmitter and the delimiter table in the testbench were written by the designer of the sublayer, from the standard and the interface reference, not by a separate verifier. The preemption delay bound is measured, not asserted. The coverage of the MAC unit tests is in the coverage entry above.
    * - Egress frame return
      - A frame offered without its start permit goes back to its queue (unit description Egress block, section Start permit). The cells it read before its start are counted and freed only when the editor releases them after the start, through a FIFO of 16 cells a channel that a bank drains in cycles whose read counts no reader. No bound is proved for that wait. The FIFO cannot overflow, because a frame's sop is loaded only while the FIFO holds at most 8 cells, but a channel whose FIFO stays above 8 would hold its next sop back. Under the light bank load of ``make test-sched`` and ``make test-sched_return`` a FIFO held at most 2 cells, but ``make test-egress_4p SIM=verilator`` filled one to all 16 and ``make test-egress SIM=verilator`` to 15, so a sop waited for room in their full-load scenarios. Both runs still passed with no underrun and every queued sop within its eop-to-sop limit (worst 1 and 2 cycles). Which scenario filled it was not traced. A bank serves the lowest channel first and gives discard reads the count slot before deferred counts. Serving deferred counts ahead of discard reads, or the channels in turn, would shorten the wait, and neither is built. These frees come up to about 32 cycles later than a count at the read would, which raises the buffer's pool and bank counts for that time. A frame that goes back is read again whole when it is picked again. After a change of ``PREEMPT_CLASSES`` a class is not picked for one reader while the other still holds a frame of it, so that a frame handed back never links to a frame the other reader has sent.
+   * - Gates enabled on an installed list
+     - A write that sets ``GATE_ENABLE`` while a list is installed takes effect two cycles later. While the bit was clear every close time was never, so a frame that started just before then can still be on the line when the list's gates apply, and ``CNT_TX_OVERRUN`` counts it if its gate closes. The interface reference states this case and asks software to set the bit while the gated classes are idle. Found by reasoning, and no test makes the case. Before the first swap of a port, with the bit set, the swap's close applies as it does with a list running (``make test-sched``, scenario swap edge).
    * - Egress close time conservative
      - During a cycle extended under a pending swap, and for a run from entry 0 that reaches past the cycle end, the close time is earlier than the true close, so a frame that would fit can be held back. In the cycle after a time change the close of a pending swap or replacement that is being placed again still counts, which can hold a frame back for that cycle.
    * - Gate list RAM size

@@ -190,7 +190,7 @@ A read of ``GCL_DATA0`` or ``GCL_DATA1`` returns admin entry ``GCL_INDEX`` as st
 Counters
 --------
 
-``CNT_TX_OVERRUN`` (port counter 26) counts transmission overruns as the standard defines them: a gate that closes while a frame of its class is still being sent on either MAC of the port. Because the permit is tested at the start of every frame, only a cycle time extension, a swap or a replacement can cause one.
+``CNT_TX_OVERRUN`` (port counter 26) counts transmission overruns as the standard defines them: a gate that closes while a frame of its class is still being sent on either MAC of the port. Because the permit is tested at the start of every frame, only a cycle time extension, a swap, a replacement or a write that sets ``GATE_ENABLE`` on an installed list can cause one. The last takes effect two cycles after the write, and a frame that started while the bit was clear is not held back by the gates it then meets, so software should set ``GATE_ENABLE`` while the port's gated classes are idle.
 
 .. list-table::
    :header-rows: 1
