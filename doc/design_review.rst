@@ -147,7 +147,7 @@ These cases were found in the built design by reading it against the interface r
      - Every frame of a line-rate stream has its R-TAG stripped on its egress port. The R-TAG stage offers a stripped frame a cycle after the editor, so a frame offered at the reader's bound of 2 cycles after the MAC's last slot starts a cycle late.
      - medium
      - The reader asks for its next frame in the cycle after its frame's last read is granted, and the next frame's first read of a bank follows the last read there in the cycle it returns, so the next frame's first cell is in the ring a cycle sooner. A last cell granted within its rank bound now leaves a stripped frame one cycle to spare, and the reader checker asserts that lead. The four-port three-cell frame keeps a shorter lead, listed in the known issues.
-     - ``egress`` and ``egress_4p`` under both simulators, with one cycle allowed only for a stripped frame behind a frame of up to four cells, ``egress_strip_4p`` under both and ``egress_strip`` under the default simulator (every frame stripped, no allowance, none late); ``top_line_rate_rtag`` (3,640 gaps averaging 11.97 bytes, none outside 9 to 15) and ``top_min_line_rate_rtag``; ``egress_strip`` under Verilator and the third-cell tests ``egress_third_4p`` and ``egress_third`` still meet a late sop, listed in the known issues
+     - ``egress`` and ``egress_4p`` under both simulators, with one cycle allowed only for a stripped frame behind a frame of up to four cells, ``egress_strip_4p`` under both (every frame stripped, no allowance, none late); ``top_line_rate_rtag`` (3,640 gaps averaging 11.97 bytes, none outside 9 to 15) and ``top_min_line_rate_rtag``; ``egress_strip`` under both simulators and the third-cell tests ``egress_third_4p`` and ``egress_third`` still meet a late sop, listed in the known issues
    * - D6
      - The editor of a frame whose C-tag is popped needs every cell one beat before the words counted by the reader's rank, so in the four-port build an urgent read granted with exactly four words ahead lands a cycle late.
      - high

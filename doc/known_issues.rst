@@ -78,7 +78,7 @@ Weaknesses
    * - Transmit gap after a short last cell
      - A reader asks for its next frame in the cycle after its frame's last read is granted, and the next frame's first read of a bank can follow the last read there in the cycle it returns, so the next frame's first cell is in the ring 7 cycles after that grant. A last cell granted with a rank of 4 or more therefore leaves a frame whose R-TAG is stripped one cycle to spare and any other frame two (unit document, section Transmit gap), and a last cell is urgent one cell sooner than other cells, which gives it a margin of 4 ranks in the eight-port build. The reader checker asserts the leads in every test (``last_read_in_time``, ``next_frame_in_time``). In the four-port build the last cell of a three-cell frame (65 to 96 bytes) needs the link of the first cell and becomes urgent in the cycle before the sop, with a slack of ``1 + n`` cycles against a worst wait of 4, so the checker holds that frame to leads 2 cycles shorter, which meet the MAC's earliest start only for a next frame that keeps its R-TAG. That lead leaves no cycle for a wait of the next frame's first reads. The third-cell scenario, in which every line sends three-cell frames back to back with their third cells on one bank, with random R-TAG edits and then with every R-TAG kept, meets the case: ``make test-egress_third`` is a known failure under both simulators, and ``make test-egress_third_4p`` under the default simulator. Under Verilator the same scenario passes in the coverage build, which CI runs, and stops on a sop 3 cycles after the eop (channel 4, cycle 40,309) in the build of ``make test SIM=verilator``, whose register start values differ, so it is listed as a known failure of the default simulator alone. At seed 1 the four-port test stops on a frame 3 cycles after the eop of a three-cell frame under both simulators (channel 4, a frame not stripped under the default simulator and a stripped one under Verilator), and the eight-port test on a stripped frame 3 cycles after the eop under both simulators (channel 8), where nine lines' next frames ask one bank for their first cells at once. In the four-port steady state, lines that end frames on a bank with a short last cell can pass a cell there three times, and a pass at a frame boundary is not covered by the four-port margins (section Urgent wait).
    * - Line rate with R-TAG strip
-     - The R-TAG stage offers a frame whose R-TAG is stripped one cycle after the editor offers it, so such a frame meets the MAC's earliest start only when its first cell is in the ring by the cycle in which the MAC takes the eop beat of the frame before. Behind a last cell granted within its rank bound it has a cycle to spare (entry above). Behind a frame of up to four cells the pick waits for that frame's start, and the next frame's first reads can wait only one cycle for a stripped frame behind an 8-beat frame, which the first reads of other lines' next frames on the same bank can take at line rate. ``make test-egress_strip SIM=verilator`` stopped at seed 1 on a stripped frame 3 cycles after such a frame's eop (channel 4, cycle 17,240), while the same test passes under the default simulator (1,560 frames), and ``make test-egress`` without an allowance stopped under the default simulator in the line-rate scenario on a stripped frame 3 cycles after the eop (channel 10, cycle 540,389). The egress testbench therefore allows a stripped frame behind a frame of up to four cells one cycle more outside the strip and third-cell scenarios. The strip scenario of the design before this version was not run under Verilator, so whether that case is new is not known. The case needs the pick of a frame behind a short frame before that frame's start, which the scheduling rule of the interface reference does not allow, or a shorter path from the pick to the first reads.
+     - The R-TAG stage offers a frame whose R-TAG is stripped one cycle after the editor offers it, so such a frame meets the MAC's earliest start only when its first cell is in the ring by the cycle in which the MAC takes the eop beat of the frame before. Behind a last cell granted within its rank bound it has a cycle to spare (entry above). Behind a frame of up to four cells the pick waits for that frame's start, and the next frame's first reads can wait only one cycle for a stripped frame behind an 8-beat frame, which the first reads of other lines' next frames on the same bank can take at line rate. ``make test-egress_strip`` stops at seed 1 on a stripped frame 3 cycles after such a frame's eop under both simulators (channel 0, cycle 790, under the default simulator and channel 12, cycle 1,908, in the coverage build of Verilator), since initialization was shortened to 528 cycles and moved the traffic against the random start state; before, it stopped under Verilator alone (channel 4, cycle 17,240) and passed under the default simulator (1,560 frames). It is a known failure of both simulators, and ``make test-egress`` without an allowance stopped under the default simulator in the line-rate scenario on a stripped frame 3 cycles after the eop (channel 10, cycle 540,389). The egress testbench therefore allows a stripped frame behind a frame of up to four cells one cycle more outside the strip and third-cell scenarios. The strip scenario of the design before this version was not run under Verilator, so whether that case is new is not known. The case needs the pick of a frame behind a short frame before that frame's start, which the scheduling rule of the interface reference does not allow, or a shorter path from the pick to the first reads.
    * - Bank reads of a frame whose tag is popped
      - The editor of a frame whose C-tag is popped takes the low half of the next stored word with each beat, so it needs every cell one beat sooner than its stored words say. The reader counts the words of such a frame's own cells from the editor's need from its sop load and before it, and ``urgent_read_in_time`` checks every urgent grant of the head frame, from the cycle before its sop, against that need. In the four-port build a popped frame's third cell is asked for and urgent from the cycle before the sop with 8 words ahead of the editor's need, so five such requests meeting at one bank are served in exactly their 5 cycles, the last with 4 words ahead: in time, with no margin. No test has driven that grant to exactly 4 words ahead: over the pop scenario of ``make test-egress_4p`` (416 urgent grants of popped third cells) and the third-cell scenario the fewest was 6 and 7, under both simulators, with no underrun.
    * - Bank read wait in the four-port build

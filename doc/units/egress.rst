@@ -449,7 +449,7 @@ Results of ``make test-egress`` and ``make test-egress_4p`` at seed 1, under the
      - 2 (15,961 frames, 2,564 stripped); Verilator 2 (15,910 frames, 2,660 stripped)
    * - eop to sop with every frame stripped (``make test-egress_strip``, ``make test-egress_strip_4p``)
      - at most 2 cycles
-     - 2 (1,560 frames); Verilator stopped on a stripped sop 3 cycles after the eop (known issues, Transmit gap after a short last cell)
+     - both simulators stop on a stripped sop 3 cycles after the eop since initialization takes 528 cycles (known issues, Line rate with R-TAG strip); before, 2 (1,560 frames) under the default simulator
      - 2 (780 frames), also under Verilator
    * - fewest words ahead of the editor's need at an urgent grant of a third cell, scenario pop, without and with the tag popped
      - at least 4
