@@ -855,6 +855,11 @@ void test_meter(Bench &bench) {
          colors_second[2]);
   if (!colors_second[0] || !colors_second[1]) bench.error("coupled meter cases did not reach both bucket sides");
 
+  // mark-all-frames-red: a frame over both buckets is red and keeps the meter red until its next write
+  write_meter(bench, coupled, rate_field(100e6), 0, 64, 0, 8);
+  for (int k = 0; k < 3; k++) bench.send(k % 2, line(to_station(k % 2, half, 200, stations)));
+  bench.drain(DRAIN_LIMIT);
+
   bench.check_family(FAMILY_METER, meters);
   for (int filter = 0; filter < 4; filter++) bench.check_family(FAMILY_FILTER, filter);
   bench.finish(DRAIN_LIMIT);
