@@ -16,8 +16,8 @@ The plan was reviewed before design work by reviewers who had only the requireme
    * - R1
      - A running gate list keeps class 3 open in every entry, so its close time is never. A new list closing class 3 in its first entry is installed with swap time T. At T - 200 ns a 1,500-byte class 3 frame is judged eligible and holds the line until about T + 290 ns, inside the new list's protected window.
      - high
-     - While a swap is pending, each class's close time is the earlier of the running list's close time and the close time across the swap.
-     - ``top_sched_r1`` (class 3 open in every entry of the running list and closed in the new list's first entry, a 1,500-byte frame enqueued about 200 ns before the swap, with preemption off and on)
+     - While a swap is pending, each class's close time is the earlier of the running list's close time and the close time across the swap, and before a port's first swap it is the close time across the swap.
+     - ``top_sched_r1`` (class 3 open in every entry of the running list and closed in the new list's first entry, a 1,500-byte frame enqueued about 200 ns before the swap, with preemption off and on); ``sched`` (scenario swap edge: a class 7 frame queued in each of the 64 cycles from 48 before a swap that closes class 7, on four ports, before a port's first swap and from a running list); ``top_sched_gate_frame_end`` (a port's first list swapped in under class 0 traffic at line rate with class 7 frames waiting)
    * - R2
      - A multicast to ports 1, 2 and the host with the host copy refused carried a destination count of three with two readers, so no cell was freed. Queue counts charged on every destination but credited only by the reader that freed the cell leaked. A queue behind a closed gate overran the port's descriptors.
      - high

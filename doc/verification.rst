@@ -311,7 +311,7 @@ Every test below runs on its own seed, checks every frame at every egress port a
      - All 256 gates switch together every 82 ns (32 cycles), half of them opening while the other half close, and every port sends frames of 32 of the gates at full rate, so that frames end in the cycle before and the cycle of many changes. The test counts the frames within one cycle of a change on each side and fails with fewer than 20 of each.
      - R4
    * - ``top_meter``
-     - Random configurations of meters (rates from 25 Mb/s to 25 Gb/s, bursts of 64 to 6,000 bytes, color-blind and color-aware with ``DEI_YELLOW`` and ``YELLOW_PCP``, coupling, drop-on-yellow, mark-all-frames-red) under random traffic with random priority and DEI. Every egress port sends a C-tag and remarks yellow frames with DEI set, so each frame's color is compared with the model bit for bit. Two ports hit one coupled meter in consecutive cycles, in both orders, with the committed burst one byte short of, equal to and above what both frames need. Meter and filter counters, ``METER_INFO``, a meter write outside the build.
+     - Random configurations of meters (rates from 25 Mb/s to 25 Gb/s, bursts of 64 to 6,000 bytes, color-blind and color-aware with ``DEI_YELLOW`` and ``YELLOW_PCP``, coupling, drop-on-yellow, mark-all-frames-red) under random traffic with random priority and DEI. Every egress port sends a C-tag and remarks yellow frames with DEI set, so each frame's color is compared with the model bit for bit. Two ports hit one coupled meter in consecutive cycles, in both orders, with the committed burst one byte short of, equal to and above what both frames need. A meter with mark-all-frames-red and a committed burst of 64 bytes then meets three 200-byte frames, the first red by its levels and the others by the sticky state. Meter and filter counters, ``METER_INFO``, a meter write outside the build.
      - colors bit for bit, coupling on consecutive cycles, remarking, meter counters
    * - ``top_meter_rate``
      - CIR and EIR of 100 Mb/s, 1, 10 and 25 Gb/s on eight meters at once, each offered more than its rate (the 25 Gb/s meters by two ports), yellow with coupling clear. The realized rate over 400,000 cycles is the green or yellow bytes from the meter counters plus the change of the level read through the meter table, over the difference of the two ``METER_READ_TIME`` values, and must be within 0.5%.
@@ -673,7 +673,7 @@ Code that has no gates in the netlist is left out through ``dv/coverage_exclusio
 
 Verilator 5.052 never counts an arm whose first statement is a ``return``, as a small module with a case of returns in a function shows, so such an arm reads 0 in every test. Seven arms of the design are written so (``reduce_step`` in ``nt_gate_start``, ``charged`` in ``nt_sched_cbs`` and ``family_rows`` in ``nt_stats_family_regs``), and they are counted as missed.
 
-The whole ``make coverage``, run by ``.ci/run`` on this version, reached 99.7% of the lines (6,637 of 6,654) and 99.4% of the branches (2,711 of 2,728) over the 112 tests with coverage data and hit all 60 cover points. An earlier count, with the present report and exclusions, was made over the data of 98 tests, as ``make coverage TESTS="..."`` with these names gives it: the unit tests ``buffer``, ``buffer4``, ``buffer_stripe``, ``classify``, ``classify_min``, ``egress``, ``egress_4p``, ``egress_seed21``, ``egress_strip_4p``, ``fifo``, ``frer``, ``frer_min``, ``host``, ``ingress``, ``ingress_min``, ``mac_mm``, ``mac_port``, ``meter``, ``meter_max``, ``meter_min``, ``parser``, ``regs``, ``regs_p4``, ``remark``, ``remark_p4``, ``sched``, ``sched_gcl16``, ``sched_gcl256``, ``stats_family``, ``stats_family_p4``, ``stream_gate``, ``stream_gate_min``, ``stream_id``, ``stream_id_max``, ``stream_id_min``, ``tc_patch``, ``time_base`` and ``ts_offset``, and the top-level tests ``top_arbitration``, ``top_bank_admission``, ``top_egress_reset``, ``top_express_busy_banks``, ``top_forwarding``, ``top_frer``, ``top_frer_family_copy``, ``top_frer_individual_counters``, ``top_host``, ``top_latency``, ``top_line_rate``, ``top_line_rate_rtag``, ``top_link_fault``, ``top_meter``, ``top_meter_rate``, ``top_min_regression``, ``top_min_stream``, ``top_mm_link``, ``top_mm_min_fragment``, ``top_mm_preempt_delay``, ``top_mm_rx_errors``, ``top_mm_tx_fault``, ``top_mm_verify``, ``top_mm_verify_timeout``, ``top_no_buffer``, ``top_priority``, ``top_random_init``, ``top_reassembly_drops``, ``top_reset``, ``top_runt_storm``, ``top_rx_errors``, ``top_sched_cbs``, ``top_sched_gates``, ``top_sched_gcl_readback``, ``top_sched_hold``, ``top_sched_overrun``, ``top_sched_permit``, ``top_sched_priority``, ``top_sched_r1``, ``top_sched_s3``, ``top_sched_time_jump``, ``top_sched_time_swap``, ``top_stats``, ``top_stream_command_bounds``, ``top_stream_filter``, ``top_stream_gate``, ``top_stream_gate_all``, ``top_stream_gate_time_change``, ``top_stream_id``, ``top_stream_reset``, ``top_stream_table``, ``top_stream_verilator``, ``top_tc``, ``top_tc_preempt``, ``top_tc_rtag``, ``top_tc_s4``, ``top_tc_udp``, ``top_tc_verilator``, ``top_verilator_smoke`` and ``top_vlan``. The other 10 registered tests are not in it. A test can only add hits, so the figures are a lower bound of the whole target's.
+The whole ``make coverage``, run by ``.ci/run`` on this version before its last changes, reached 99.7% of the lines (6,658 of 6,675) and 99.4% of the branches (2,726 of 2,742) over the 118 tests with coverage data and hit 59 of the 60 cover points. The missed point, ``cover_meter_mark_all_red``, had been hit by random meter settings that the shorter initialization moved, and ``top_meter`` now ends with a meter that marks all frames red and meets a frame over both buckets, which hits it 3 times in the coverage build. An earlier count, with the present report and exclusions, was made over the data of 98 tests, as ``make coverage TESTS="..."`` with these names gives it: the unit tests ``buffer``, ``buffer4``, ``buffer_stripe``, ``classify``, ``classify_min``, ``egress``, ``egress_4p``, ``egress_seed21``, ``egress_strip_4p``, ``fifo``, ``frer``, ``frer_min``, ``host``, ``ingress``, ``ingress_min``, ``mac_mm``, ``mac_port``, ``meter``, ``meter_max``, ``meter_min``, ``parser``, ``regs``, ``regs_p4``, ``remark``, ``remark_p4``, ``sched``, ``sched_gcl16``, ``sched_gcl256``, ``stats_family``, ``stats_family_p4``, ``stream_gate``, ``stream_gate_min``, ``stream_id``, ``stream_id_max``, ``stream_id_min``, ``tc_patch``, ``time_base`` and ``ts_offset``, and the top-level tests ``top_arbitration``, ``top_bank_admission``, ``top_egress_reset``, ``top_express_busy_banks``, ``top_forwarding``, ``top_frer``, ``top_frer_family_copy``, ``top_frer_individual_counters``, ``top_host``, ``top_latency``, ``top_line_rate``, ``top_line_rate_rtag``, ``top_link_fault``, ``top_meter``, ``top_meter_rate``, ``top_min_regression``, ``top_min_stream``, ``top_mm_link``, ``top_mm_min_fragment``, ``top_mm_preempt_delay``, ``top_mm_rx_errors``, ``top_mm_tx_fault``, ``top_mm_verify``, ``top_mm_verify_timeout``, ``top_no_buffer``, ``top_priority``, ``top_random_init``, ``top_reassembly_drops``, ``top_reset``, ``top_runt_storm``, ``top_rx_errors``, ``top_sched_cbs``, ``top_sched_gates``, ``top_sched_gcl_readback``, ``top_sched_hold``, ``top_sched_overrun``, ``top_sched_permit``, ``top_sched_priority``, ``top_sched_r1``, ``top_sched_s3``, ``top_sched_time_jump``, ``top_sched_time_swap``, ``top_stats``, ``top_stream_command_bounds``, ``top_stream_filter``, ``top_stream_gate``, ``top_stream_gate_all``, ``top_stream_gate_time_change``, ``top_stream_id``, ``top_stream_reset``, ``top_stream_table``, ``top_stream_verilator``, ``top_tc``, ``top_tc_preempt``, ``top_tc_rtag``, ``top_tc_s4``, ``top_tc_udp``, ``top_tc_verilator``, ``top_verilator_smoke`` and ``top_vlan``. The other 10 registered tests are not in it. A test can only add hits, so the figures are a lower bound of the whole target's.
 
 .. list-table::
    :header-rows: 1
