@@ -42,7 +42,7 @@ Weaknesses
    * - Fast corner timing of exclusive-or cells
      - When the router reads the platform's fast-corner Liberty file of simple cells, it warns that the A-to-Y timing group of the XNOR2 and XOR2 cells has no match in the cell it links and passes it by. How paths through that pin are timed at the BC corner was not checked, so the BC hold slack of the layout table may leave them out.
    * - Clears after reset
-     - The tables, the multicast read counts and the counter families are cleared one row of every RAM tile a cycle, 128 cycles at any depth. The recovery and sequence generation functions (512 entries) and the port counters (288) are still cleared one entry a cycle, so the recovery clear sets ``INIT_CYCLES`` at 528 cycles in every build. The recovery clear writes one value and could take the tile-row clear, but the recovery proof's wrapper assumes that the clear goes in entry order. ``GCL_DATA1`` is refused until initialization ends, which must outlast the admin list clear of up to 256 cycles.
+     - The tables, the multicast read counts and the counter families are cleared one row of every RAM tile a cycle, 128 cycles at any depth. The recovery and sequence generation functions (512 entries) and the port counters (288) are still cleared one entry a cycle, so the recovery clear sets ``INIT_CYCLES`` at 528 cycles in every build. The recovery clear writes one value and could take the tile-row clear, but the recovery proof's wrapper assumes that the clear goes in entry order. The egress block's ``clear_done`` waits for the admin list clears of up to 256 cycles as well as the read counts, so ``GCL_DATA1`` writes, which are refused until initialization ends, never meet an admin list being cleared.
    * - Write to every tile of a RAM
      - No proof job covers the write to one row of every tile in ``nt_ram_1r1w``, because every proof wrapper holds arrays of one tile row, where it is a plain write. It is covered by ``make test-ram_1r1w`` and ``make test-ram_1r1w_tiles`` (a flop array of two tile rows and a tiled array of three rows and two columns, each checked against a model) and by the unit and top-level tests, which start from the clear.
    * - Reduced buffer pool

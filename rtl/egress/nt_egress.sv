@@ -183,6 +183,8 @@ module nt_egress
   logic    [   NUM_BANKS-1:0][NUM_CHANNELS-1:0]            bank_grant;
   logic    [   NUM_BANKS-1:0][NUM_CHANNELS-1:0]            bank_rsp_hit;
   logic    [   NUM_BANKS-1:0]                              bank_clear_done;
+  logic                                                    count_clear_done;
+  logic    [    MAX_DEST-1:0]                              admin_clearing;
   logic    [   NUM_BANKS-1:0]                              bank_valid;
   cell_t   [   NUM_BANKS-1:0]                              bank_cell;
   logic    [   NUM_BANKS-1:0]                              free_valid;
@@ -299,6 +301,7 @@ module nt_egress
                                    head_duration[6], head_duration[7]};
         assign class_eligible = '1;
         assign tx_overrun[q] = 1'b0;
+        assign admin_clearing[q] = 1'b0;
         assign unused_queued = ^class_queued;
       end else begin : g_gates
         logic       [         1:0]                  beat_valid;
@@ -334,7 +337,8 @@ module nt_egress
             .admin_pending  (gate_pending[q]),
             .running        (gate_running[q]),
             .oper_index     (gate_index[q]),
-            .oper_cycle_time(gate_cycle_time[q])
+            .oper_cycle_time(gate_cycle_time[q]),
+            .admin_clearing (admin_clearing[q])
         );
 
         for (genvar m = 0; m < 2; m++) begin : g_beat
@@ -426,6 +430,7 @@ module nt_egress
       assign sched_discard[q] = 1'b0;
       assign drop_link[q] = 1'b0;
       assign tx_overrun[q] = 1'b0;
+      assign admin_clearing[q] = 1'b0;
     end
   end
 
@@ -791,7 +796,7 @@ module nt_egress
     end
 
     assign counting_read = counting_grant != '0;
-    assign defer_slot = clear_done && !counting_read && !held_read;
+    assign defer_slot = count_clear_done && !counting_read && !held_read;
     assign unused_served = ^bank_served;
 
     // the lowest channel first
@@ -830,7 +835,7 @@ module nt_egress
     ) u_arb (
         .clk        (clk),
         .rst_n      (rst_n),
-        .enable     (clear_done && !bank_rd.hold[b]),
+        .enable     (count_clear_done && !bank_rd.hold[b]),
         .req_valid  (bank_req_valid[b]),
         .req_cell   (bank_req_cell[b]),
         .req_key    (bank_req_key[b]),
@@ -862,7 +867,16 @@ module nt_egress
   assign bank_rd.req_cell = bank_cell;
   assign free.valid = free_valid;
   assign free.cell_index = free_cell;
-  assign clear_done = &bank_clear_done;
+  assign count_clear_done = &bank_clear_done;
+
+  // the block is cleared once the read counts and every admin gate list are
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clear_done <= 1'b0;
+    end else begin
+      clear_done <= count_clear_done && admin_clearing == '0;
+    end
+  end
 
   // counter events
   always_comb begin

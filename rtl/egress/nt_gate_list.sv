@@ -26,7 +26,8 @@ module nt_gate_list
     output logic                          admin_pending,
     output logic                          running,
     output logic        [    INDEX_W-1:0] oper_index,
-    output logic        [ INTERVAL_W-1:0] oper_cycle_time
+    output logic        [ INTERVAL_W-1:0] oper_cycle_time,
+    output logic                          admin_clearing
 );
 
   localparam int ENTRY_BITS = $bits(gate_entry_t);
@@ -92,7 +93,6 @@ module nt_gate_list
   logic         [NUM_CLASSES-1:0] pass_next_open;
   gate_runs_t                     pass_runs;
   gate_entry_t                    pass_entry;
-  logic                           admin_clearing;
 
   // runner
   logic         [    INDEX_W-1:0] index;
@@ -747,9 +747,9 @@ module nt_gate_list
   assign oper_index = index;
   assign oper_cycle_time = oper.cycle_time;
 
-  // the engines' busy flags and the clear are seen by the bound checker only
+  // the engines' busy flags are seen by the bound checker only
   logic unused_check;
 
-  assign unused_check = ^{engine_busy, restart_busy, admin_clearing};
+  assign unused_check = ^{engine_busy, restart_busy};
 
 endmodule

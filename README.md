@@ -72,7 +72,7 @@ Two targets are not met in this release, and doc/known_issues.rst gives each wit
 | Invariants: every cell freed exactly once, frames of a class in order, a sequence number passed at most once within the recovery history, no bucket above its burst | proved at small sizes, each also asserted in every simulation | 21 proof jobs pass, every one unbounded (induction or property-directed reachability); assumptions and what is not proved in doc/known_issues.rst | `make formal` |
 | Mutant table, 70 deliberate test bugs drawn by script | each killed, proved equivalent or waived, at most two waived | 67 killed, 1 proved equivalent, 2 waived | `make mutants` |
 
-The synthesis figure was made on the design before five later changes, which were not synthesized: the clears after reset write one row of every RAM tile at once (one more term in each tile's write enable, from a register), the buffer's admission limits are floored at zero (a compare and a select ahead of each limit register), the host port keeps a first word that passes its length limit with its start and timestamp (129 more registers), a gate list applies the close of a pending swap also before its first swap (a select of an existing close in place of a constant), and the egress reader forms its test of a response landing in a ring slot once. The reader was laid out after its change and meets every target (section Layout). The others were judged from the RTL alone.
+The synthesis figure was made on the design before five later changes, which were not synthesized: the clears after reset write one row of every RAM tile at once (one more term in each tile's write enable, from a register), the buffer's admission limits are floored at zero (a compare and a select ahead of each limit register), the host port keeps a first word that passes its length limit with its start and timestamp (129 more registers), a gate list applies the close of a pending swap also before its first swap (a select of an existing close in place of a constant) and the egress block's `clear_done` becomes a register that also waits for the admin gate lists' clears, and the egress reader forms its test of a response landing in a ring slot once. The reader was laid out after its change and meets every target (section Layout). The others were judged from the RTL alone.
 
 The line rate, latency, preemption delay and start permit rows were measured under the default simulator on the design with the frame return at the start permit and the reader's request for its next frame in the cycle after its last read is granted, by `top_line_rate`, `top_line_rate_rtag`, `top_min_line_rate_rtag`, `top_latency`, `top_express_busy_banks`, `top_mm_preempt_delay` and `top_sched_permit`, and `top_sched_s3` passed on the same design.
 
@@ -113,7 +113,7 @@ The register file macros are placed by syn/pnr/macros.tcl, which the flow source
 
 The statistics are repaired for hold with a margin of 30 ps (`PNR_HOLD_MARGIN_stats` in syn/pnr/units.mk), and the buffer and the stream filters and gates likewise. The clock tree over the 179 macros has a latency of 389 to 655 ps and a skew of 266 ps. A first run with a margin of 0 ps routed clean and met setup, but missed hold by 13.2 ps at WC and 5.3 ps at BC (167,732 cells, setup slack 308.6 and 1,049.3 ps). Its worst path ran from a counter RAM's read data, whose macro sits near the root of the tree, to a register whose clock arrives 262 ps later, and the routed wires took back the last picoseconds that the repair had left. The run with the margin took 39 minutes on three cores of a shared machine, 19 of them in the router, and `make pnr-eq-stats` proved the routed statistics equal to their RTL in 20 minutes. The stream filters and gates have 229,155 cells and 302 macros before layout at the least sizes the bridge accepts, because the 1,024 filters and the 256 gates with their lists are package constants. Their tree over the 302 macros reached its earliest registers 536 ps after the edge at the slow corner. In the first two runs, with the port delays against the real clock, setup was missed at WC on the response output (`rsp`, read from the per-gate registers through the gate index select) by 29 to 42 ps, and the second, at 40% utilization with a hold margin of 30 ps, also missed setup by 172.8 ps on an input padded for hold and ended with 1,339 router violations, most of them at the pin edges of the narrower macro columns. With the port delays against a neighbour 436 ps down the tree, as for the buffer, the unit routes clean at 30% and meets setup at both corners and hold at WC, and every register and RAM path meets hold at BC, but hold is missed at BC by up to 29.0 ps on output ports (-30.7 ps with no hold margin, -29.0 ps with the margin of 30 ps in the table). The neighbour latency is one value for both corners, taken at the slow corner, while the unit's own tree at BC is about half as deep, so at BC the outputs are checked against a neighbour's register clocked far later than a BC neighbour's would be (doc/known_issues.rst, Layout of every unit). The run of the table took 21 minutes of flow stages on four cores, and the router's first pass left 41,516 violations, which its later passes cleared. `make pnr-eq-filter` proved the routed netlist of that run equal to its RTL in 152 seconds.
 
-Every row but the egress reader's was made on the design before three later changes, and those units were not laid out again: the clears after reset now write one row of every RAM tile at once (`write_all_tiles` of `nt_ram_1r1w`, one more term in each tile's write enable, driven by a register), the buffer's admission limits are floored at zero, and the host port keeps the first word of a frame that passes its length limit with its start and timestamp. The reader's row is from a run on this version, in which the test of a response landing in a ring slot is formed once, and `make pnr-eq-egress_reader` proved that netlist equal to its RTL in 10 seconds.
+Every row but the egress reader's was made on the design before four later changes, and those units were not laid out again: the clears after reset now write one row of every RAM tile at once (`write_all_tiles` of `nt_ram_1r1w`, one more term in each tile's write enable, driven by a register), the buffer's admission limits are floored at zero, the host port keeps the first word of a frame that passes its length limit with its start and timestamp, and a gate list applies the close of a pending swap also before its first swap and shows its admin clear at a new output. The reader's row is from a run on this version, in which the test of a response landing in a ring slot is formed once, and `make pnr-eq-egress_reader` proved that netlist equal to its RTL in 10 seconds.
 
 The classification pipeline's own stages (ingress arbiter, forwarding decision, delay lines) are not laid out alone: the arbiter has 13,393 ports and no die of its cells' size has room for them. The port, the host port, the register file and the meters were laid out with a hold uncertainty of 50 ps and the other units with 20 ps, the value in syn/pnr/constraint.sdc, which gives the reason; the hold slack in the table is against the value of its run. The ingress needed the smaller value: with 50 ps its hold repair reached the flow's buffer limit and left -22.4 ps at BC.
 
