@@ -76,7 +76,7 @@ Weaknesses
    * - Proofs of the invariants
      - The invariants are proved at reduced sizes and widths, which each job takes by editing its own copy of the package: four cells a bank for the buffer's free list and for the read counts, two recovery functions with histories of 2 and 4 and sequence numbers of 3 and 4 bits, meter rates, bursts and lengths of 3 to 7 bits, two meters with 3-bit bursts for the forwarding, and two classes with four and eight descriptors for the class queues. At the design's widths the meter property was not decided in 10 minutes. The class queue is proved with its free list's outputs cut, and the free list on its own, each on the other's property (test plan, section Formal proofs). The class queue proof assumes that a reader takes a discard only while it holds no frame that has not started. Without that assumption a frame that a reader holds can keep a link to a discarded frame that has been freed, and handing it back then puts the freed descriptor back in its class. By reading the design, a reader could hold such a frame when a link fault began and then take discards, so the reader now asks for discards only while every frame it holds is on the wire (``want_discard``), which is what the proof assumes, and the assumption is not proved of the reader itself. A reader that holds an unstarted frame when the fault begins takes no discard until the link returns. Not proved: the order of one queue's frames through the egress reader, recovery with the match algorithm, the reset timer or the latent error test, and the meter's elapsed times. In simulation the recovery is checked frame by frame by its decision rules and by the forwarding of its state (``a_slot_on_latest``), not over a history.
    * - Transmit gap after a short last cell
-     - A reader asks for its next frame in the cycle after its frame's last read is granted, and the next frame's first read of a bank can follow the last read there in the cycle it returns, so the next frame's first cell is in the ring 7 cycles after that grant. A last cell granted with a rank of 4 or more therefore leaves a frame whose R-TAG is stripped one cycle to spare and any other frame two (unit document, section Transmit gap), and a last cell is urgent one cell sooner than other cells, which gives it a margin of 4 ranks in the eight-port build. The reader checker asserts the leads in every test (``last_read_in_time``, ``next_frame_in_time``). In the four-port build the last cell of a three-cell frame (65 to 96 bytes) needs the link of the first cell and becomes urgent in the cycle before the sop, with a slack of ``1 + n`` cycles against a worst wait of 4, so the checker holds that frame to leads 2 cycles shorter, which meet the MAC's earliest start only for a next frame that keeps its R-TAG. That lead leaves no cycle for a wait of the next frame's first reads. The third-cell scenario, in which every line sends three-cell frames back to back with their third cells on one bank, with random R-TAG edits and then with every R-TAG kept, meets the case: ``make test-egress_third`` is a known failure under both simulators, and ``make test-egress_third_4p`` under the default simulator. Under Verilator the same scenario passes in the coverage build, which CI runs, and stops on a sop 3 cycles after the eop (channel 4, cycle 40,309) in the build of ``make test SIM=verilator``, whose register start values differ, so it is listed as a known failure of the default simulator alone. At seed 1 the four-port test stops on a frame 3 cycles after the eop of a three-cell frame under both simulators (channel 4, a frame not stripped under the default simulator and a stripped one under Verilator), and the eight-port test on a stripped frame 3 cycles after the eop under both simulators (channel 8), where nine lines' next frames ask one bank for their first cells at once. In the four-port steady state, lines that end frames on a bank with a short last cell can pass a cell there three times, and a pass at a frame boundary is not covered by the four-port margins (section Urgent wait).
+     - A reader asks for its next frame in the cycle after its frame's last read is granted, and the next frame's first read of a bank can follow the last read there in the cycle it returns, so the next frame's first cell is in the ring 7 cycles after that grant. A last cell granted with a rank of 4 or more therefore leaves a frame whose R-TAG is stripped one cycle to spare and any other frame two (unit document, section Transmit gap), and a last cell is urgent one cell sooner than other cells, which gives it a margin of 4 ranks in the eight-port build. The reader checker asserts the leads in every test (``last_read_in_time``, ``next_frame_in_time``). In the four-port build the last cell of a three-cell frame (65 to 96 bytes) needs the link of the first cell and becomes urgent in the cycle before the sop, with a slack of ``1 + n`` cycles against a worst wait of 4, so the checker holds that frame to leads 2 cycles shorter, which meet the MAC's earliest start only for a next frame that keeps its R-TAG. That lead leaves no cycle for a wait of the next frame's first reads. The third-cell scenario, in which every line sends three-cell frames back to back with their third cells on one bank, with random R-TAG edits and then with every R-TAG kept, meets the case: ``make test-egress_third`` is a known failure under both simulators, and ``make test-egress_third_4p`` under the default simulator. Under Verilator the same scenario passes in the coverage build, which CI runs, and stops on a sop 3 cycles after the eop (channel 4, cycle 40,309) in the build of ``make test SIM=verilator``, whose register start values differ, so it is listed as a known failure of the default simulator alone. At seed 1 the four-port test stops on a frame 3 cycles after the eop of a three-cell frame under both simulators (channel 4, a frame not stripped under the default simulator and a stripped one under Verilator), and the eight-port test on a stripped frame 3 cycles after the eop under both simulators (channel 8), where nine lines' next frames ask one bank for their first cells at once. In the four-port steady state, lines that end frames on a bank with a short last cell can pass a cell there three times, and a pass at a frame boundary is not covered by the four-port margins (section Urgent wait). A version of the egress block whose ``clear_done`` came one cycle later, which moves the unit test's traffic against its random start state, met the same late sop in ``make test-egress`` under Verilator (channel 14, cycle 531,700, a frame not stripped), so the main egress scenarios can meet it at other alignments too.
    * - Line rate with R-TAG strip
      - The R-TAG stage offers a frame whose R-TAG is stripped one cycle after the editor offers it, so such a frame meets the MAC's earliest start only when its first cell is in the ring by the cycle in which the MAC takes the eop beat of the frame before. Behind a last cell granted within its rank bound it has a cycle to spare (entry above). Behind a frame of up to four cells the pick waits for that frame's start, and the next frame's first reads can wait only one cycle for a stripped frame behind an 8-beat frame, which the first reads of other lines' next frames on the same bank can take at line rate. ``make test-egress_strip`` stops at seed 1 on a stripped frame 3 cycles after such a frame's eop under both simulators (channel 0, cycle 790, under the default simulator and channel 12, cycle 1,908, in the coverage build of Verilator), since initialization was shortened to 528 cycles and moved the traffic against the random start state; before, it stopped under Verilator alone (channel 4, cycle 17,240) and passed under the default simulator (1,560 frames). It is a known failure of both simulators, and ``make test-egress`` without an allowance stopped under the default simulator in the line-rate scenario on a stripped frame 3 cycles after the eop (channel 10, cycle 540,389). The egress testbench therefore allows a stripped frame behind a frame of up to four cells one cycle more outside the strip and third-cell scenarios. The strip scenario of the design before this version was not run under Verilator, so whether that case is new is not known. The case needs the pick of a frame behind a short frame before that frame's start, which the scheduling rule of the interface reference does not allow, or a shorter path from the pick to the first reads.
    * - Bank reads of a frame whose tag is popped

@@ -90,7 +90,7 @@ Gate control lists
 
 ``nt_gate_list`` keeps the admin list in a RAM of its own (``nt_gate_admin``, 40 bits an entry: states, operation, interval) and the oper list in one of two banks, each a pair of RAMs behind ``nt_ram_1r1w``: the entries and the runs (for every class, the open time from the entry's start to the first later entry that closes it, 32 bits a class). Register writes go to the admin RAM only. The install pass copies the admin list into the bank that is not oper, with its runs, and a swap flips the bank bit, so the admin list keeps its entries as written. The runner reads the oper bank.
 
-The admin RAM is cleared after reset, one entry a cycle, to all gates closed, operation 0 and an interval of 32. ``GCL_DATA1`` writes are refused until initialization ends, which comes after the clear, because the egress block raises its ``clear_done`` only in the cycle after the read counts and every admin list are cleared. ``GCL_DATA0`` and ``GCL_DATA1`` read a window register that holds the entry at ``GCL_INDEX``. Every write that moves the index (``GCL_INDEX``, or an accepted ``GCL_DATA1``) reads the entry at the new index in its own cycle, and in the next cycle a read takes the RAM's output directly, so the window is never behind the index. The window and the install pass share the RAM's read port. The window goes first, and the pass waits a cycle for each window read, which only lengthens the placement of a swap by a few cycles.
+The admin RAM is cleared after reset, one entry a cycle, to all gates closed, operation 0 and an interval of 32. ``GCL_DATA1`` writes are refused until initialization ends, which comes after the clear, because the egress block raises its ``clear_done`` only once the read counts and every admin list are cleared. ``GCL_DATA0`` and ``GCL_DATA1`` read a window register that holds the entry at ``GCL_INDEX``. Every write that moves the index (``GCL_INDEX``, or an accepted ``GCL_DATA1``) reads the entry at the new index in its own cycle, and in the next cycle a read takes the RAM's output directly, so the window is never behind the index. The window and the install pass share the RAM's read port. The window goes first, and the pass waits a cycle for each window read, which only lengthens the placement of a swap by a few cycles.
 
 The schedule is followed by countdowns rather than by compares with the PTP time. ``entry_step``, ``cycle_step`` and ``swap_step`` hold the nanoseconds from the next cycle's time to the end of the entry, the end of the cycle and the swap, which is the time left at the current cycle less its ``step_ns``. The new values are reduced by ``step_ns_next`` of the time interface, the step of the next cycle, as they are registered, so the test for a change in the next cycle is a sign test of a register. The run, cycle and swap close times are kept in the same form. A countdown that passes zero is reloaded with the overshoot plus the next interval, so no rounding builds up and each change lands in the first cycle whose time reaches it. Entries last at least 32 ns (12 cycles), and the entry after the current one is prefetched with its runs in the cycle after the current one starts. The bank's answer is registered as it arrives, and the close of every class that opens with the fetched entry is formed from those registers in the cycle after, 3 cycles after the entry start. Entry 0 of the oper list is cached with its first and cycle runs for the cycle restart.
 

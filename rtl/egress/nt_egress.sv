@@ -870,13 +870,7 @@ module nt_egress
   assign count_clear_done = &bank_clear_done;
 
   // the block is cleared once the read counts and every admin gate list are
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      clear_done <= 1'b0;
-    end else begin
-      clear_done <= count_clear_done && admin_clearing == '0;
-    end
-  end
+  assign clear_done = count_clear_done && admin_clearing == '0;
 
   // counter events
   always_comb begin
