@@ -15,9 +15,9 @@ module nt_ram_1r1w #(
 
   // arrays above this size map to tiles of the PDK's register file macro
   localparam int FLOP_LIMIT_BITS = 4096;
-  localparam int TILE_DEPTH = 128;
+  localparam int TILE_DEPTH = nt_pkg::RAM_TILE_DEPTH;
   localparam int TILE_WIDTH = 64;
-  localparam int TILE_ADDR_W = 7;
+  localparam int TILE_ADDR_W = $clog2(TILE_DEPTH);
   localparam int TILE_ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
   localparam int TILE_COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
   localparam int ROW_W = (TILE_ROWS <= 2) ? 1 : $clog2(TILE_ROWS);

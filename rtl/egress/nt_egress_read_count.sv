@@ -17,7 +17,7 @@ module nt_egress_read_count
 );
 
   // post-reset clear, one row of every tile a cycle
-  localparam int CLEAR_ROWS = (CELLS_PER_BANK < RAM_TILE_DEPTH) ? CELLS_PER_BANK : RAM_TILE_DEPTH;
+  localparam int CLEAR_ROWS = ram_clear_rows(CELLS_PER_BANK);
 
   logic [ADDR_W-1:0] clear_addr;
   // The tiles take the clear from a copy of !clear_done, so that their write enables add no load

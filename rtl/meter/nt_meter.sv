@@ -76,7 +76,7 @@ module nt_meter
 
   // Reset clear, one row of every tile a cycle. It runs over the last 128 meters, which take every
   // row of a tile once, and ends at the last meter.
-  localparam int CLEAR_ROWS = (METER_COUNT < RAM_TILE_DEPTH) ? METER_COUNT : RAM_TILE_DEPTH;
+  localparam int CLEAR_ROWS = ram_clear_rows(METER_COUNT);
 
   logic   clearing;
   index_t clear_index;

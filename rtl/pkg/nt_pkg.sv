@@ -412,4 +412,9 @@ package nt_pkg;
     return (value <= 2) ? 1 : $clog2(value);
   endfunction
 
+  // cycles of a post-reset clear that writes one row of every tile a cycle
+  function automatic int ram_clear_rows(int depth);
+    return (depth < RAM_TILE_DEPTH) ? depth : RAM_TILE_DEPTH;
+  endfunction
+
 endpackage

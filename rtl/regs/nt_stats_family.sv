@@ -51,7 +51,7 @@ module nt_stats_family
   end
 
   // reset clear, one row of every tile a cycle in every part
-  localparam int CLEAR_ROWS = (ROWS < RAM_TILE_DEPTH) ? ROWS : RAM_TILE_DEPTH;
+  localparam int CLEAR_ROWS = ram_clear_rows(ROWS);
 
   logic clearing;
   row_t clear_row;

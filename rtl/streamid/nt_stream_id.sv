@@ -36,8 +36,7 @@ module nt_stream_id
   localparam int ENTRY_W = $bits(stream_entry_t);
   localparam int RECORD_W = $bits(stream_record_t);
   localparam int CLEAR_W = $clog2(STREAM_TABLE_SIZE);
-  localparam int CLEAR_ROWS = (STREAM_TABLE_SIZE < RAM_TILE_DEPTH) ? STREAM_TABLE_SIZE :
-      RAM_TILE_DEPTH;
+  localparam int CLEAR_ROWS = ram_clear_rows(STREAM_TABLE_SIZE);
 
   logic                                           cmd_valid;
   id_port_cfg_t   [   MAX_DEST-1:0]               port_cfg;

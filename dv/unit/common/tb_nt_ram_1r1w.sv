@@ -4,8 +4,8 @@ module tb_nt_ram_1r1w;
   parameter int WIDTH = 8;
 
   localparam int ADDR_W = (DEPTH <= 2) ? 1 : $clog2(DEPTH);
-  localparam int TILE_DEPTH = 128;
-  localparam int CLEAR_ROWS = (DEPTH < TILE_DEPTH) ? DEPTH : TILE_DEPTH;
+  localparam int TILE_DEPTH = nt_pkg::RAM_TILE_DEPTH;
+  localparam int CLEAR_ROWS = nt_pkg::ram_clear_rows(DEPTH);
   localparam int RANDOM_CYCLES = 20_000;
 
   logic              clk = 1'b0;

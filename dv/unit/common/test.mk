@@ -1,11 +1,11 @@
 fifo_TOP = tb_nt_fifo
-fifo_FILES = -f $(RTL_DIR)/common/common.f $(RTL_DIR)/check/nt_fifo_check.sv $(RTL_DIR)/check/nt_common_bind.sv dv/unit/common/tb_nt_fifo.sv
+fifo_FILES = -f $(RTL_DIR)/pkg/pkg.f -f $(RTL_DIR)/common/common.f $(RTL_DIR)/check/nt_fifo_check.sv $(RTL_DIR)/check/nt_common_bind.sv dv/unit/common/tb_nt_fifo.sv
 fifo_FLAGS = $(UNIT_OPT_O0)
 $(eval $(call unit_test,fifo))
 
 # RAM wrapper: a flop array of two tile rows and a tiled array of three rows and two columns
 ram_1r1w_TOP = tb_nt_ram_1r1w
-ram_1r1w_FILES = -f $(RTL_DIR)/common/common.f dv/unit/common/tb_nt_ram_1r1w.sv
+ram_1r1w_FILES = -f $(RTL_DIR)/pkg/pkg.f -f $(RTL_DIR)/common/common.f dv/unit/common/tb_nt_ram_1r1w.sv
 ram_1r1w_FLAGS = --timing -GDEPTH=256 -GWIDTH=8 $(UNIT_OPT_O0)
 $(eval $(call unit_test,ram_1r1w))
 
