@@ -465,6 +465,14 @@ void test_mm_lost_frame(Bench &bench) {
     bench.send_preemptable(port, data, mm_fragments(data, cuts, frame_count++ & 3), between);
     bench.settle(DRAIN_LIMIT);
   };
+  auto lose_last_fragment = [&]() {
+    std::vector<uint8_t> data = frame(600);
+    std::vector<MmPacket> packets = mm_fragments(data, {200, 400}, frame_count++ & 3);
+    packets.pop_back();
+    bench.send_preemptable(port, data, packets, {}, -1);
+    bench.egress.receive_fault(port, MM_FRAG_RX);
+    bench.settle(DRAIN_LIMIT);
+  };
   auto before = [&]() {
     std::array<uint64_t, 4> values{};
     const int counters[] = {MM_ASSEMBLY_ERR, MM_SMD_ERR, MM_ASSEMBLY_OK, MM_FRAG_RX};
@@ -493,12 +501,7 @@ void test_mm_lost_frame(Bench &bench) {
 
   // the last fragment lost: the frame stays open through idle and an express frame, with no counter
   {
-    std::vector<uint8_t> data = frame(600);
-    std::vector<MmPacket> packets = mm_fragments(data, {200, 400}, frame_count++ & 3);
-    packets.pop_back();
-    bench.send_preemptable(port, data, packets, {}, -1);
-    bench.egress.receive_fault(port, MM_FRAG_RX);
-    bench.settle(DRAIN_LIMIT);
+    lose_last_fragment();
     bench.run(2000);
     bench.send(port, express());
     bench.settle(DRAIN_LIMIT);
@@ -511,12 +514,7 @@ void test_mm_lost_frame(Bench &bench) {
 
   // the last fragment lost and the next frame's start fragment lost: its continuation drops the open frame
   {
-    std::vector<uint8_t> data = frame(600);
-    std::vector<MmPacket> packets = mm_fragments(data, {200, 400}, frame_count++ & 3);
-    packets.pop_back();
-    bench.send_preemptable(port, data, packets, {}, -1);
-    bench.egress.receive_fault(port, MM_FRAG_RX);
-    bench.settle(DRAIN_LIMIT);
+    lose_last_fragment();
     bench.run(1000);
     check_merge_counters(bench, port, "last fragment of frame count 3 lost");
     std::vector<uint8_t> next = frame(600);
