@@ -69,8 +69,8 @@ module nt_cover_bind;
       .rst_n     (rst_n),
       .gate_open (gate_open),
       .gate_swap (gate_swap),
-      .beat_taken(mac_taken[2*NUM_PORTS-1:0]),
-      .beat_eop  (mac_eop[2*NUM_PORTS-1:0])
+      .beat_taken(tx.valid[2*NUM_PORTS-1:0] & tx.ready[2*NUM_PORTS-1:0]),
+      .beat_eop  (tx.eop[2*NUM_PORTS-1:0])
   );
 
   bind nt_sched nt_cover_sched u_cover_sched (

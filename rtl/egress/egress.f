@@ -1,4 +1,6 @@
 rtl/egress/nt_sched_pkg.sv
+rtl/egress/nt_egress_channel_if.sv
+rtl/egress/nt_egress_gate_if.sv
 rtl/egress/nt_egress_desc_free.sv
 rtl/egress/nt_egress_queue.sv
 rtl/egress/nt_gate_start.sv
@@ -15,4 +17,6 @@ rtl/egress/nt_egress_reader.sv
 rtl/egress/nt_egress_remark_regs.sv
 rtl/egress/nt_egress_edit.sv
 rtl/egress/nt_egress_rtag.sv
+rtl/egress/nt_egress_dest.sv
+rtl/egress/nt_egress_channel.sv
 rtl/egress/nt_egress.sv

@@ -31,10 +31,6 @@ module nt_egress
   localparam int CELLS_PER_BANK = TOTAL_CELLS / NUM_BANKS;
   localparam int KEY_W = 8;
   localparam int READ_COUNT_W = 4;
-  localparam int WORD_INDEX_W = 9;
-
-  // cells held before sop: every first cell, the most the sop latency bound allows
-  localparam int START_CELLS = NUM_BANKS;
 
   // A port counts as idle this many cycles after its last frame ended, more than any urgent bank
   // read can wait (unit description, bank read arbitration).
@@ -43,7 +39,6 @@ module nt_egress
 
   localparam int GCL_INDEX_W = $clog2(GCL_DEPTH);
   localparam int NB_W = (NUM_BANKS <= 2) ? 1 : $clog2(NUM_BANKS);
-  localparam int RING_SLOTS = 8;
 
   // the egress block reads only the per-port transmit fields
   logic unused_cfg;
@@ -63,7 +58,6 @@ module nt_egress
   gate_entry_t [NUM_PORTS-1:0]                             admin_entry;
   logic                                                    gate_error;
   logic        [NUM_PORTS-1:0][NUM_CLASSES-1:0]            gate_open;
-  time_left_t  [NUM_PORTS-1:0][NUM_CLASSES-1:0]            gate_close;
   logic        [NUM_PORTS-1:0]                             gate_hold;
   logic        [NUM_PORTS-1:0]                             gate_swap;
   logic        [NUM_PORTS-1:0]                             gate_pending;
@@ -119,50 +113,9 @@ module nt_egress
     irq_event[nt_regs_pkg::IRQ_EGRESS_GATE_ERROR] = gate_error;
   end
 
-  // per-channel frame classes, from the scheduler's hand-over to the eop beat
-  tclass_t  [NUM_CHANNELS-1:0]                  channel_class;
-  logic     [NUM_CHANNELS-1:0]                  channel_sending;
-  logic     [NUM_CHANNELS-1:0][NUM_CLASSES-1:0] channel_held;
-  logic     [NUM_CHANNELS-1:0]                  mac_start_ok;
-  logic     [NUM_CHANNELS-1:0]                  mac_taken;
-  logic     [NUM_CHANNELS-1:0]                  mac_sop;
-  logic     [NUM_CHANNELS-1:0]                  mac_eop;
-  logic     [NUM_CHANNELS-1:0][            3:0] mac_bytes;
-  tx_meta_t [NUM_CHANNELS-1:0]                  mac_meta;
-
-  function automatic logic [3:0] bytes_of_keep(input logic [7:0] keep);
-    logic [3:0] count;
-    count = '0;
-    for (int lane = 0; lane < 8; lane++) begin
-      count = count + 4'(keep[lane]);
-    end
-    return count;
-  endfunction
-
-  // per-destination scheduler handoff
-  logic    [    MAX_DEST-1:0][             1:0]            sched_load;
-  desc_t   [    MAX_DEST-1:0]                              sched_desc;
-  logic    [    MAX_DEST-1:0][      DESC_W-1:0]            sched_index;
-  tclass_t [    MAX_DEST-1:0]                              sched_class;
-  logic    [    MAX_DEST-1:0]                              sched_discard;
-  logic    [    MAX_DEST-1:0]                              drop_link;
-
   // per-channel reader signals
   logic    [NUM_CHANNELS-1:0]                              channel_in_frame;
   logic    [   NUM_PORTS:0]                                line_idle;
-  port_mask_t                                              enq_fresh;
-  logic    [NUM_CHANNELS-1:0]                              want_frame;
-  logic    [NUM_CHANNELS-1:0]                              want_discard;
-  logic    [NUM_CHANNELS-1:0]                              take_pick;
-  logic    [NUM_CHANNELS-1:0]                              withdrawing;
-  logic    [NUM_CHANNELS-1:0]                              start_valid;
-  logic    [NUM_CHANNELS-1:0][      DESC_W-1:0]            start_index;
-  logic    [NUM_CHANNELS-1:0]                              return_valid;
-  logic    [NUM_CHANNELS-1:0][             1:0]            return_frames;
-  tclass_t [NUM_CHANNELS-1:0][             1:0]            return_class;
-  logic    [NUM_CHANNELS-1:0][1:0][DESC_W-1:0]             return_index;
-  logic    [NUM_CHANNELS-1:0][1:0][ LEN_W-1:0]             return_length;
-  logic    [NUM_CHANNELS-1:0]                              return_done;
   logic    [NUM_CHANNELS-1:0]                              read_counts;
   logic    [NUM_CHANNELS-1:0]                              defer_valid;
   cell_t   [NUM_CHANNELS-1:0]                              defer_cell;
@@ -200,234 +153,69 @@ module nt_egress
     end
   end
 
+  // links between the destinations and their channels
+  logic [MAX_DEST-1:0] drop_link;
+
+  nt_egress_channel_if channel_link[NUM_CHANNELS] ();
+
   // queues and schedulers
   for (genvar q = 0; q < MAX_DEST; q++) begin : g_dest
     if (q < NUM_PORTS || q == HOST_PORT) begin : g_used
-      logic    [NUM_CLASSES-1:0] class_ready;
-      logic    [NUM_CLASSES-1:0] class_queued;
-      logic                      pop_valid;
-      tclass_t                   pop_class;
-      desc_t                     pop_desc;
-      logic    [            1:0] dest_want_frame;
-      logic    [            1:0] dest_want_discard;
-      logic    [            1:0] dest_take_pick;
-      logic    [            1:0] dest_withdrawing;
-      logic    [            1:0] dest_start_valid;
-      logic    [            1:0][DESC_W-1:0] dest_start_index;
-      logic    [            1:0] dest_return_valid;
-      logic                      return_second;
-      logic                      return_apply;
-      logic                      return_busy;
-      logic                      pop_commit;
-      logic    [    DUR_W-1:0]   head_duration      [NUM_CLASSES];
-      logic    [NUM_CLASSES-1:0] class_eligible;
-
-      if (q == HOST_PORT) begin : g_host
-        assign dest_want_frame   = {1'b0, want_frame[HOST_CHANNEL]};
-        assign dest_want_discard = {1'b0, want_discard[HOST_CHANNEL]};
-        assign dest_take_pick    = {1'b0, take_pick[HOST_CHANNEL]};
-        assign dest_withdrawing  = {1'b0, withdrawing[HOST_CHANNEL]};
-        assign dest_start_valid  = {1'b0, start_valid[HOST_CHANNEL]};
-        assign dest_start_index  = {DESC_W'(0), start_index[HOST_CHANNEL]};
-        assign dest_return_valid = {1'b0, return_valid[HOST_CHANNEL]};
-        assign return_done[HOST_CHANNEL] = return_apply;
-      end else begin : g_port
-        assign dest_want_frame   = want_frame[2*q+:2];
-        assign dest_want_discard = want_discard[2*q+:2];
-        assign dest_take_pick    = take_pick[2*q+:2];
-        assign dest_withdrawing  = withdrawing[2*q+:2];
-        assign dest_start_valid  = start_valid[2*q+:2];
-        assign dest_start_index  = start_index[2*q+:2];
-        assign dest_return_valid = return_valid[2*q+:2];
-        assign return_done[2*q] = return_apply && !return_second;
-        assign return_done[2*q+1] = return_apply && return_second;
-      end
-
-      // one reader's frames go back at a time, the express reader's first
+      // the host's one reader takes both places
       localparam int FIRST = (q == HOST_PORT) ? HOST_CHANNEL : 2 * q;
       localparam int SECOND = (q == HOST_PORT) ? HOST_CHANNEL : 2 * q + 1;
 
-      assign return_second = !dest_return_valid[0];
-      assign return_busy = dest_withdrawing != '0 || dest_return_valid != '0;
+      nt_egress_gate_if #(
+          .INDEX_W(GCL_INDEX_W)
+      ) gate ();
 
-      // an enqueue to an empty queue, two cycles on, when an idle reader takes it
-      logic alone_one_ago;
-      logic alone_two_ago;
-
-      always_ff @(posedge clk) begin
-        if (!rst_n) begin
-          alone_one_ago <= 1'b0;
-          alone_two_ago <= 1'b0;
-        end else begin
-          alone_one_ago <= enq.valid && enq.dest[q] && class_queued == '0;
-          alone_two_ago <= alone_one_ago;
-        end
-      end
-
-      assign enq_fresh[q] = alone_two_ago;
-
-      nt_egress_queue u_queue (
-          .clk          (clk),
-          .rst_n        (rst_n),
-          .enq_valid    (enq.valid && enq.dest[q]),
-          .enq_class    (enq.tclass[q]),
-          .enq_desc     (enq.desc),
-          .desc_avail   (desc_avail[q]),
-          .class_ready  (class_ready),
-          .class_queued (class_queued),
-          .pop_valid    (pop_valid),
-          .pop_class    (pop_class),
-          .pop_commit   (pop_commit),
-          .pop_discard  (sched_discard[q]),
-          .pop_desc     (pop_desc),
-          .pop_desc_index(sched_index[q]),
-          .head_duration(head_duration),
-          .start_valid  (dest_start_valid),
-          .start_index  (dest_start_index),
-          .return_valid (dest_return_valid != '0),
-          .return_frames(return_second ? return_frames[SECOND] : return_frames[FIRST]),
-          .return_class (return_second ? return_class[SECOND] : return_class[FIRST]),
-          .return_index (return_second ? return_index[SECOND] : return_index[FIRST]),
-          .return_length(return_second ? return_length[SECOND] : return_length[FIRST]),
-          .return_apply (return_apply)
-      );
-
-      if (q == HOST_PORT) begin : g_host_eligible
-        logic unused_duration;
-        logic unused_queued;
-
-        assign unused_duration = ^{head_duration[0], head_duration[1], head_duration[2],
-                                   head_duration[3], head_duration[4], head_duration[5],
-                                   head_duration[6], head_duration[7]};
-        assign class_eligible = '1;
-        assign tx_overrun[q] = 1'b0;
+      if (q == HOST_PORT) begin : g_host
         assign admin_clearing[q] = 1'b0;
-        assign unused_queued = ^class_queued;
-      end else begin : g_gates
-        logic       [         1:0]                  beat_valid;
-        tclass_t    [         1:0]                  beat_class;
-        logic       [         1:0][            3:0] beat_bytes;
-        logic       [         1:0]                  beat_eop;
-        logic       [NUM_CLASSES-1:0]               credit_ok;
-        credit_t    [NUM_CLASSES-1:0]               class_credit;
-        logic       [NUM_CLASSES-1:0]               gate_was_open;
-        logic       [NUM_CLASSES-1:0]               sending_classes;
+      end else begin : g_port
+        assign gate.admin = gate_admin[q];
+        assign gate.cbs = cbs_cfg[q];
+        assign gate.config_change = config_change[q];
+        assign gate.gcl_write = gcl_write[q];
+        assign gate.gcl_index = gcl_index[q];
+        assign gate.gcl_entry = gcl_entry;
+        assign gate.window_load = window_load[q];
+        assign gate.window_index = window_index[q];
 
-        nt_gate_list #(
-            .GCL_DEPTH(GCL_DEPTH)
-        ) u_gates (
-            .clk            (clk),
-            .rst_n          (rst_n),
-            .now            (time_in.now),
-            .step           (time_in.step_ns),
-            .step_next      (time_in.step_ns_next),
-            .jump           (time_in.jump),
-            .admin          (gate_admin[q]),
-            .config_change  (config_change[q]),
-            .gcl_write      (gcl_write[q]),
-            .gcl_index      (gcl_index[q]),
-            .gcl_entry      (gcl_entry),
-            .window_load    (window_load[q]),
-            .window_index   (window_index[q]),
-            .admin_entry    (admin_entry[q]),
-            .gate_open      (gate_open[q]),
-            .close          (gate_close[q]),
-            .hold           (gate_hold[q]),
-            .swap           (gate_swap[q]),
-            .admin_pending  (gate_pending[q]),
-            .running        (gate_running[q]),
-            .oper_index     (gate_index[q]),
-            .oper_cycle_time(gate_cycle_time[q]),
-            .admin_clearing (admin_clearing[q])
-        );
-
-        for (genvar m = 0; m < 2; m++) begin : g_beat
-          assign beat_valid[m] = mac_taken[2*q+m];
-          assign beat_class[m] = channel_class[2*q+m];
-          assign beat_bytes[m] = mac_bytes[2*q+m];
-          assign beat_eop[m] = mac_eop[2*q+m];
-        end
-
-        nt_sched_cbs u_cbs (
-            .clk       (clk),
-            .rst_n     (rst_n),
-            .cfg       (cbs_cfg[q]),
-            .gate_open (gate_open[q]),
-            .active    (class_queued | channel_held[2*q] | channel_held[2*q+1]),
-            .beat_valid(beat_valid),
-            .beat_class(beat_class),
-            .beat_bytes(beat_bytes),
-            .beat_eop  (beat_eop),
-            .credit_ok (credit_ok),
-            .credit    (class_credit)
-        );
-
-        for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
-          assign class_eligible[c] = link_fault[q] || (gate_open[q][c] && credit_ok[c]
-              && fits(head_duration[c], gate_close[q][c]));
-          assign credit_bits[q][c] = 32'(class_credit[c] >>> CREDIT_FRAC);
-        end
-
-        // a gate that closes on a frame of its class still on the wire
-        always_ff @(posedge clk) begin
-          if (!rst_n) begin
-            gate_was_open <= '1;
-          end else begin
-            gate_was_open <= gate_open[q];
-          end
-        end
-
-        always_comb begin
-          sending_classes = '0;
-          for (int m = 0; m < 2; m++) begin
-            if (channel_sending[2*q+m] || (mac_taken[2*q+m] && mac_sop[2*q+m]
-                && !mac_eop[2*q+m])) begin
-              sending_classes[channel_class[2*q+m]] = 1'b1;
-            end
-          end
-        end
-
-        assign tx_overrun[q] = |(gate_was_open & ~gate_open[q] & sending_classes);
+        assign admin_entry[q] = gate.admin_entry;
+        assign gate_open[q] = gate.open;
+        assign gate_hold[q] = gate.hold;
+        assign gate_swap[q] = gate.swap;
+        assign gate_pending[q] = gate.admin_pending;
+        assign gate_running[q] = gate.running;
+        assign gate_index[q] = gate.oper_index;
+        assign gate_cycle_time[q] = gate.oper_cycle_time;
+        assign credit_bits[q] = gate.credit;
+        assign admin_clearing[q] = gate.admin_clearing;
       end
 
-      nt_sched #(
-          .HAS_PREEMPTABLE(q != HOST_PORT)
-      ) u_sched (
+      nt_egress_dest #(
+          .DEST     (q),
+          .GCL_DEPTH(GCL_DEPTH)
+      ) u_dest (
           .clk                (clk),
           .rst_n              (rst_n),
           .tx_enable          (cfg.port[q].tx_enable),
           .preemptable_classes(cfg.port[q].preemptable_classes),
           .link_fault         (link_fault[q]),
-          .class_ready        (class_ready),
-          .class_eligible     (class_eligible),
-          .express_held       (channel_held[FIRST]),
-          .preemptable_held   (q == HOST_PORT ? '0 : channel_held[SECOND]),
-          .pop_valid          (pop_valid),
-          .pop_class          (pop_class),
-          .pop_commit         (pop_commit),
-          .pop_desc           (pop_desc),
-          .want_frame         (dest_want_frame),
-          .want_discard       (dest_want_discard),
-          .take_pick          (dest_take_pick),
-          .flushing           (dest_withdrawing),
-          .return_busy        (return_busy),
-          .load               (sched_load[q]),
-          .load_desc          (sched_desc[q]),
-          .load_class         (sched_class[q]),
-          .load_discard       (sched_discard[q]),
-          .drop_link          (drop_link[q])
+          .time_in            (time_in),
+          .enq                (enq),
+          .desc_avail         (desc_avail[q]),
+          .gate               (gate.gates),
+          .express            (channel_link[FIRST].dest),
+          .preemptable        (channel_link[SECOND].dest),
+          .drop_link          (drop_link[q]),
+          .tx_overrun         (tx_overrun[q])
       );
     end else begin : g_absent
       logic unused_link_fault;
 
       assign unused_link_fault = link_fault[q];
       assign desc_avail[q] = 1'b0;
-      assign enq_fresh[q] = 1'b0;
-      assign sched_load[q] = '0;
-      assign sched_desc[q] = '0;
-      assign sched_index[q] = '0;
-      assign sched_class[q] = '0;
-      assign sched_discard[q] = 1'b0;
       assign drop_link[q] = 1'b0;
       assign tx_overrun[q] = 1'b0;
       assign admin_clearing[q] = 1'b0;
@@ -444,261 +232,58 @@ module nt_egress
   logic     [NUM_CHANNELS-1:0][              7:0] tx_keep;
   logic     [NUM_CHANNELS-1:0]                    tx_sop;
   logic     [NUM_CHANNELS-1:0]                    tx_eop;
+  logic     [NUM_CHANNELS-1:0]                    tx_err;
   tx_meta_t [NUM_CHANNELS-1:0]                    tx_meta;
+  logic     [NUM_CHANNELS-1:0]                    mac_start_ok;
+
+  nt_stream_if tx_channel[NUM_CHANNELS] ();
 
   for (genvar r = 0; r < NUM_CHANNELS; r++) begin : g_channel
     localparam int DEST = (r == HOST_CHANNEL) ? HOST_PORT : r / 2;
-    localparam int KIND = (r == HOST_CHANNEL) ? 0 : r % 2;
-
-    logic                          frame_valid;
-    logic      [        LEN_W-1:0] frame_length;
-    logic      [       PORT_W-1:0] frame_src_port;
-    ptp_time_t                     frame_ts;
-    elapsed_t                      frame_elapsed;
-    edit_t                         frame_edit;
-    logic                          start_ok;
-    logic                          permit_fail;
-    logic                          permit_hold;
-    logic                          mac_start;
-    logic      [              1:0] defer_push;
-    cell_t     [              1:0] defer_push_cell;
-    logic      [              1:0][NB_W-1:0] defer_push_bank;
-    logic      [              3:0] defer_push_copies;
-    logic                          defer_room;
-    logic      [ WORD_INDEX_W-1:0] word_index;
-    logic      [             63:0] word_lo;
-    logic      [             31:0] word_hi;
-    logic                          word_lo_present;
-    logic                          word_hi_present;
-    logic                          in_frame;
-    logic                          held;
-    logic      [FRAME_CELLS_W-1:0] cells_consumed;
-    logic                          frame_done;
-    logic                          edit_valid;
-    logic                          edit_ready;
-    logic      [             63:0] edit_data;
-    logic      [              7:0] edit_keep;
-    logic                          edit_sop;
-    logic                          edit_eop;
-    tx_meta_t                      edit_meta;
-
     localparam int LINE = (r == HOST_CHANNEL) ? NUM_PORTS : r / 2;
 
-    assign channel_in_frame[r] = in_frame;
-
-    // A frame has started once its MAC takes the sop beat. The R-TAG stage takes the sop beat of
-    // a frame marked for strip a cycle before the MAC does, and such a frame counts from there,
-    // or the pick behind a short one would come a cycle too late for the transmit gap.
-    logic sop_taken;
-    logic strip_marked;
-
-    if (DEST == HOST_PORT) begin : g_host_strip
-      assign strip_marked = 1'b0;
-    end else begin : g_strip
-      assign strip_marked = !edit_meta.edit.no_edit && !edit_meta.edit.rtag_insert[DEST]
-          && edit_meta.edit.rtag_strip[DEST];
-    end
-
-    // the head frame's C-tag is popped
-    logic head_pop;
-
-    if (DEST == HOST_PORT) begin : g_host_pop
-      assign head_pop = 1'b0;
-    end else begin : g_pop
-      assign head_pop = !frame_edit.no_edit && frame_edit.tagged_in && frame_edit.untagged[DEST];
-    end
-
-    assign sop_taken = (mac_taken[r] && mac_sop[r])
-        || (edit_valid && edit_ready && edit_sop && strip_marked);
-
-    nt_egress_reader #(
-        .NUM_BANKS  (NUM_BANKS),
-        .START_CELLS(START_CELLS),
-        .PREEMPTABLE(KIND == 1),
-        .KEY_W      (KEY_W)
-    ) u_reader (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .load           (sched_load[DEST][KIND]),
-        .load_desc      (sched_desc[DEST]),
-        .load_index     (sched_index[DEST]),
-        .load_class     (sched_class[DEST]),
-        .load_discard   (sched_discard[DEST]),
-        .load_fresh     (enq_fresh[DEST]),
-        .port_idle      (line_idle[LINE]),
-        .want_frame     (want_frame[r]),
-        .want_discard   (want_discard[r]),
-        .take_pick      (take_pick[r]),
-        .req_valid      (reader_req_valid[r]),
-        .req_cell       (reader_req_cell[r]),
-        .req_key        (reader_req_key[r]),
-        .req_copies     (reader_req_copies[r]),
-        .grant          (reader_grant[r]),
-        .rsp_hit        (reader_rsp_hit[r]),
-        .rsp_data       (bank_rd.rsp_data),
-        .rsp_link       (bank_rd.rsp_link),
-        .credit_valid   (credit_valid[r]),
-        .credit_class   (credit_class[r]),
-        .credit_cells   (credit_cells[r]),
-        .frame_valid    (frame_valid),
-        .frame_length   (frame_length),
-        .frame_src_port (frame_src_port),
-        .frame_ts       (frame_ts),
-        .frame_elapsed  (frame_elapsed),
-        .frame_edit     (frame_edit),
-        .start_ok       (start_ok),
-        .word_index     (word_index),
-        .word_lo        (word_lo),
-        .word_hi        (word_hi),
-        .word_lo_present(word_lo_present),
-        .word_hi_present(word_hi_present),
-        .in_frame       (in_frame),
-        .held           (held),
-        .sop_taken      (sop_taken),
-        .head_pop       (head_pop),
-        .out_free       (!edit_valid),
-        .cells_consumed (cells_consumed),
-        .frame_done     (frame_done),
-        .mac_start      (mac_start),
-        .start_valid    (start_valid[r]),
-        .start_index    (start_index[r]),
-        .permit_fail    (permit_fail),
-        .permit_hold    (permit_hold),
-        .withdrawing    (withdrawing[r]),
-        .return_valid   (return_valid[r]),
-        .return_frames  (return_frames[r]),
-        .return_class   (return_class[r]),
-        .return_index   (return_index[r]),
-        .return_length  (return_length[r]),
-        .return_done    (return_done[r]),
-        .read_counts    (read_counts[r]),
-        .defer_push     (defer_push),
-        .defer_cell     (defer_push_cell),
-        .defer_bank     (defer_push_bank),
-        .defer_copies   (defer_push_copies),
-        .defer_room     (defer_room)
-    );
-
-    assign mac_start = mac_taken[r] && mac_sop[r];
-
-    nt_egress_defer #(
-        .BANK_INDEX_W(NB_W),
-        .FRAME_SLOTS(RING_SLOTS)
-    ) u_defer (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .push       (defer_push),
-        .push_cell  (defer_push_cell),
-        .push_bank  (defer_push_bank),
-        .push_copies(defer_push_copies),
-        .head_valid (defer_valid[r]),
-        .head_cell  (defer_cell[r]),
-        .head_bank  (defer_bank[r]),
-        .head_copies(defer_copies[r]),
-        .take       (defer_take[r]),
-        .room       (defer_room)
-    );
-
-    nt_egress_edit #(
-        .DEST_PORT(DEST)
-    ) u_edit (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .remark         (remark[DEST]),
-        .frame_valid    (frame_valid),
-        .frame_length   (frame_length),
-        .frame_src_port (frame_src_port),
-        .frame_ts       (frame_ts),
-        .frame_elapsed  (frame_elapsed),
-        .frame_edit     (frame_edit),
-        .start_ok       (start_ok),
-        .withdraw       (withdrawing[r]),
-        .word_index     (word_index),
-        .word_lo        (word_lo),
-        .word_hi        (word_hi),
-        .word_lo_present(word_lo_present),
-        .word_hi_present(word_hi_present),
-        .in_frame       (in_frame),
-        .held           (held),
-        .cells_consumed (cells_consumed),
-        .frame_done     (frame_done),
-        .tx_valid       (edit_valid),
-        .tx_ready       (edit_ready),
-        .tx_data        (edit_data),
-        .tx_keep        (edit_keep),
-        .tx_sop         (edit_sop),
-        .tx_eop         (edit_eop),
-        .tx_meta        (edit_meta)
-    );
-
-    // frames to the host keep their received form, so the host channel has no R-TAG stage
-    if (DEST == HOST_PORT) begin : g_host
-      assign edit_ready = tx.ready[r];
-      assign tx_valid[r] = edit_valid;
-      assign tx_data[r] = edit_data;
-      assign tx_keep[r] = edit_keep;
-      assign tx_sop[r] = edit_sop;
-      assign tx_eop[r] = edit_eop;
-      assign tx_meta[r] = edit_meta;
-    end else begin : g_rtag
-      nt_egress_rtag #(
-          .DEST_PORT(DEST)
-      ) u_rtag (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .withdraw (withdrawing[r]),
-          .in_valid (edit_valid),
-          .in_ready (edit_ready),
-          .in_data  (edit_data),
-          .in_keep  (edit_keep),
-          .in_sop   (edit_sop),
-          .in_eop   (edit_eop),
-          .in_meta  (edit_meta),
-          .out_valid(tx_valid[r]),
-          .out_ready(tx.ready[r]),
-          .out_data (tx_data[r]),
-          .out_keep (tx_keep[r]),
-          .out_sop  (tx_sop[r]),
-          .out_eop  (tx_eop[r]),
-          .out_meta (tx_meta[r])
-      );
-    end
-
-    assign credit_port[r] = PORT_W'(DEST);
-
-    nt_sched_track u_track (
+    nt_egress_channel #(
+        .NUM_PORTS   (NUM_PORTS),
+        .CHANNEL     (r),
+        .KEY_W       (KEY_W),
+        .BANK_INDEX_W(NB_W)
+    ) u_channel (
         .clk         (clk),
         .rst_n       (rst_n),
-        .load        (sched_load[DEST][KIND]),
-        .load_class  (sched_class[DEST]),
-        .load_discard(sched_discard[DEST]),
-        .taken       (mac_taken[r]),
-        .taken_eop   (mac_eop[r]),
-        .undo        (return_done[r]),
-        .undo_frames (return_frames[r]),
-        .head_class  (channel_class[r]),
-        .sending     (channel_sending[r]),
-        .held_classes(channel_held[r])
+        .remark      (remark[DEST]),
+        .port_idle   (line_idle[LINE]),
+        .in_frame    (channel_in_frame[r]),
+        .link        (channel_link[r].channel),
+        .req_valid   (reader_req_valid[r]),
+        .req_cell    (reader_req_cell[r]),
+        .req_key     (reader_req_key[r]),
+        .req_copies  (reader_req_copies[r]),
+        .grant       (reader_grant[r]),
+        .rsp_hit     (reader_rsp_hit[r]),
+        .rsp_data    (bank_rd.rsp_data),
+        .rsp_link    (bank_rd.rsp_link),
+        .read_counts (read_counts[r]),
+        .defer_valid (defer_valid[r]),
+        .defer_cell  (defer_cell[r]),
+        .defer_bank  (defer_bank[r]),
+        .defer_copies(defer_copies[r]),
+        .defer_take  (defer_take[r]),
+        .credit_valid(credit_valid[r]),
+        .credit_port (credit_port[r]),
+        .credit_class(credit_class[r]),
+        .credit_cells(credit_cells[r]),
+        .tx          (tx_channel[r].source)
     );
 
-    // The guard band test again at the MAC's start. A sop beat offered without it is withdrawn
-    // in the next cycle, and the permit is held low in that cycle so that the MAC cannot take it.
-    if (r == HOST_CHANNEL) begin : g_host_start
-      logic unused_held;
-
-      assign unused_held = ^{channel_held[r], mac_bytes[r], mac_meta[r], permit_hold};
-      assign mac_start_ok[r] = 1'b1;
-      assign permit_fail = 1'b0;
-    end else begin : g_start
-      logic [DUR_W-1:0] start_duration;
-      logic             permit;
-
-      assign start_duration = wire_duration(mac_meta[r].length, START_EXTRA_BYTES);
-      assign permit = gate_open[DEST][channel_class[r]]
-          && fits(start_duration, gate_close[DEST][channel_class[r]]);
-      assign mac_start_ok[r] = permit && !permit_hold;
-      assign permit_fail = tx.valid[r] && tx.sop[r] && !permit;
-    end
+    assign tx_valid[r] = tx_channel[r].valid;
+    assign tx_data[r] = tx_channel[r].data;
+    assign tx_keep[r] = tx_channel[r].keep;
+    assign tx_sop[r] = tx_channel[r].sop;
+    assign tx_eop[r] = tx_channel[r].eop;
+    assign tx_err[r] = tx_channel[r].err;
+    assign tx_meta[r] = tx_channel[r].meta;
+    assign mac_start_ok[r] = tx_channel[r].start_ok;
+    assign tx_channel[r].ready = tx.ready[r];
   end
 
   assign tx.valid = tx_valid;
@@ -706,18 +291,8 @@ module nt_egress
   assign tx.keep = tx_keep;
   assign tx.sop = tx_sop;
   assign tx.eop = tx_eop;
-  // no egress stage marks a frame bad, and an underrun shows as valid low
-  assign tx.err = '0;
+  assign tx.err = tx_err;
   assign tx.meta = tx_meta;
-
-  // beats as the MACs take them, for the shaper, the start permit and overrun
-  assign mac_taken = tx.valid & tx.ready;
-  assign mac_sop = tx.sop;
-  assign mac_eop = tx.eop;
-  assign mac_meta = tx.meta;
-  for (genvar r = 0; r < NUM_CHANNELS; r++) begin : g_mac_bytes
-    assign mac_bytes[r] = tx.eop[r] ? bytes_of_keep(tx.keep[r]) : 4'd8;
-  end
   assign tx.start_ok = mac_start_ok;
 
   assign credit.valid = credit_valid;

@@ -494,20 +494,23 @@ module tb_nt_egress;
     always @(posedge clk) begin
       if (rst_n) begin
         for (int b = 0; b < NUM_BANKS; b++) begin
-          if (dut.g_channel[r].u_reader.grant[b] && !dut.g_channel[r].u_reader.read_discard
-              && dut.g_channel[r].u_reader.frame_count != 2'd0
-              && dut.g_channel[r].u_reader.read_base == dut.g_channel[r].u_reader.frame_entry[0].base
-              && dut.g_channel[r].u_reader.req_key[b][KEY_W-1-:2] == 2'b01) begin
-            automatic int popped = int'(dut.g_channel[r].u_reader.head_pop);
-            automatic int need = 4 * int'(dut.g_channel[r].u_reader.read_distance[b])
-                - int'(dut.g_channel[r].u_reader.word_index[1:0]) - popped;
-            automatic int rank = int'(dut.g_channel[r].u_reader.req_key[b][KEY_W-3:1]);
-            if (dut.g_channel[r].u_reader.next_cell[b] == 2) begin
+          if (dut.g_channel[r].u_channel.u_reader.grant[b]
+              && !dut.g_channel[r].u_channel.u_reader.read_discard
+              && dut.g_channel[r].u_channel.u_reader.frame_count != 2'd0
+              && dut.g_channel[r].u_channel.u_reader.read_base
+                  == dut.g_channel[r].u_channel.u_reader.frame_entry[0].base
+              && dut.g_channel[r].u_channel.u_reader.req_key[b][KEY_W-1-:2] == 2'b01) begin
+            automatic int popped = int'(dut.g_channel[r].u_channel.u_reader.head_pop);
+            automatic int need = 4 * int'(dut.g_channel[r].u_channel.u_reader.read_distance[b])
+                - int'(dut.g_channel[r].u_channel.u_reader.word_index[1:0]) - popped;
+            automatic int rank = int'(dut.g_channel[r].u_channel.u_reader.req_key[b][KEY_W-3:1]);
+            if (dut.g_channel[r].u_channel.u_reader.next_cell[b] == 2) begin
               third_grants[popped]++;
               if (need < third_fewest[popped]) third_fewest[popped] = need;
               if (need == MIN_WORDS_AHEAD) third_at_limit[popped]++;
             end
-            if (dut.g_channel[r].u_reader.last_cell[b] && !dut.g_channel[r].u_reader.start_cell[b]) begin
+            if (dut.g_channel[r].u_channel.u_reader.last_cell[b]
+                && !dut.g_channel[r].u_channel.u_reader.start_cell[b]) begin
               last_grants++;
               if (rank < last_fewest_rank) last_fewest_rank = rank;
             end
@@ -572,8 +575,9 @@ module tb_nt_egress;
     always @(posedge clk) begin
       if (!rst_n) begin
         waiting <= 1'b0;
-      end else if (dut.g_channel[gr].edit_valid && dut.g_channel[gr].edit_sop) begin
-        if (dut.g_channel[gr].edit_ready) begin
+      end else if (dut.g_channel[gr].u_channel.edit_valid
+          && dut.g_channel[gr].u_channel.edit_sop) begin
+        if (dut.g_channel[gr].u_channel.edit_ready) begin
           waiting <= 1'b0;
           edit_sop_q[gr].push_back(waiting ? offered : cycle);
         end else if (!waiting) begin
@@ -837,10 +841,10 @@ module tb_nt_egress;
 
       // the two upper key bits are 01 for an urgent request
       always @(posedge clk) begin
-        if (!rst_n || !dut.g_channel[r].u_reader.req_valid[b]
-            || dut.g_channel[r].u_reader.grant[b]) begin
+        if (!rst_n || !dut.g_channel[r].u_channel.u_reader.req_valid[b]
+            || dut.g_channel[r].u_channel.u_reader.grant[b]) begin
           waited <= 0;
-        end else if (dut.g_channel[r].u_reader.req_key[b][KEY_W-1-:2] == 2'b01) begin
+        end else if (dut.g_channel[r].u_channel.u_reader.req_key[b][KEY_W-1-:2] == 2'b01) begin
           waited <= waited + 1;
           if (waited + 1 > worst_urgent_wait) worst_urgent_wait = waited + 1;
         end
@@ -856,11 +860,11 @@ module tb_nt_egress;
       int unsigned waited;
 
       always @(posedge clk) begin
-        if (!rst_n || !dut.g_channel[r].u_reader.req_valid[b]
-            || dut.g_channel[r].u_reader.grant[b]) begin
+        if (!rst_n || !dut.g_channel[r].u_channel.u_reader.req_valid[b]
+            || dut.g_channel[r].u_channel.u_reader.grant[b]) begin
           waited <= 0;
-        end else if (dut.g_channel[r].u_reader.first_rank
-            && int'(dut.g_channel[r].u_reader.read_distance[b]) < NUM_BANKS) begin
+        end else if (dut.g_channel[r].u_channel.u_reader.first_rank
+            && int'(dut.g_channel[r].u_channel.u_reader.read_distance[b]) < NUM_BANKS) begin
           waited <= waited + 1;
           if (waited + 1 > worst_first_wait) worst_first_wait = waited + 1;
         end
@@ -1605,8 +1609,8 @@ module tb_nt_egress;
 
   for (genvar r = 0; r < NUM_CHANNELS; r++) begin : g_defer_fill
     always @(posedge clk) begin
-      if (rst_n && 32'(dut.g_channel[r].u_defer.count) > defer_fill) begin
-        defer_fill = 32'(dut.g_channel[r].u_defer.count);
+      if (rst_n && 32'(dut.g_channel[r].u_channel.u_defer.count) > defer_fill) begin
+        defer_fill = 32'(dut.g_channel[r].u_channel.u_defer.count);
       end
     end
   end

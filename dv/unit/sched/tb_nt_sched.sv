@@ -86,6 +86,13 @@ module tb_nt_sched;
       .clear_done  (clear_done)
   );
 
+  // close times of every port's gate list, for the report of frames left
+  nt_sched_pkg::time_left_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] gate_close;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_gate_close
+    assign gate_close[p] = dut.g_dest[p].g_used.u_dest.g_gates.gate_close;
+  end
+
   nt_egress_bind egress_binds ();
   nt_sched_bind sched_binds ();
   nt_reg_bus_bind reg_bus_binds ();
@@ -475,8 +482,8 @@ module tb_nt_sched;
 
   for (genvar r = 0; r < NUM_CHANNELS; r++) begin : g_defer_fill
     always @(posedge clk) begin
-      if (rst_n && 32'(dut.g_channel[r].u_defer.count) > defer_fill) begin
-        defer_fill = 32'(dut.g_channel[r].u_defer.count);
+      if (rst_n && 32'(dut.g_channel[r].u_channel.u_defer.count) > defer_fill) begin
+        defer_fill = 32'(dut.g_channel[r].u_channel.u_defer.count);
       end
     end
   end
@@ -525,8 +532,8 @@ module tb_nt_sched;
 
   // cycles in which port 0 holds its states through a cycle extension
   always @(negedge clk) begin
-    if (rst_n && dut.g_dest[0].g_used.g_gates.u_gates.cycle_hold
-        && dut.g_dest[0].g_used.g_gates.u_gates.installed) begin
+    if (rst_n && dut.g_dest[0].g_used.u_dest.g_gates.u_gates.cycle_hold
+        && dut.g_dest[0].g_used.u_dest.g_gates.u_gates.installed) begin
       extended_cycles++;
     end
   end
@@ -1083,8 +1090,8 @@ module tb_nt_sched;
       foreach (frames[id]) begin
         $display("lists: frame %0d port %0d class %0d of %0d bytes left, close %0d%s", id,
                  frames[id].port, frames[id].tclass, frames[id].length,
-                 dut.gate_close[frames[id].port][frames[id].tclass].left,
-                 dut.gate_close[frames[id].port][frames[id].tclass].infinite ? " (never)" : "");
+                 gate_close[frames[id].port][frames[id].tclass].left,
+                 gate_close[frames[id].port][frames[id].tclass].infinite ? " (never)" : "");
       end
       fail($sformatf("lists: %0d frames left", frames.size()));
     end
@@ -1125,8 +1132,8 @@ module tb_nt_sched;
 
   function automatic real credit_of(int p);
     case (p)
-      1: return real'(dut.g_dest[1].g_used.g_gates.class_credit[CBS_CLASS]) / 65536.0;
-      default: return real'(dut.g_dest[2].g_used.g_gates.class_credit[CBS_CLASS]) / 65536.0;
+      1: return real'(dut.g_dest[1].g_used.u_dest.g_gates.class_credit[CBS_CLASS]) / 65536.0;
+      default: return real'(dut.g_dest[2].g_used.u_dest.g_gates.class_credit[CBS_CLASS]) / 65536.0;
     endcase
   endfunction
 
