@@ -25,14 +25,15 @@ CHECK = dv/scripts/check
 TESTS :=
 include $(sort $(wildcard dv/unit/*/test.mk)) $(wildcard dv/top/test.mk)
 
-.PHONY: help lint elab test coverage mutants mutant-proofs model synth clean
+.PHONY: help lint elab test regress coverage mutants mutant-proofs model synth clean
 
 help:
 	@echo "make lint      Verilator and slang on the default, min and max builds"
 	@echo "make elab      synthesis lint of the same builds"
-	@echo "make test      every registered test (TESTS=name.. for a subset)"
+	@echo "make test      every registered test once, each under its CI simulator (TESTS=name.. for a subset)"
 	@echo "make test-NAME one test, built in build/NAME/"
-	@echo "make coverage  every test under Verilator with line, branch and cover point coverage"
+	@echo "make coverage  line, branch and cover point coverage of the tests that run under Verilator"
+	@echo "make regress   every test under the other simulator (not part of CI)"
 	@echo "make formal    proofs of the buffer, ingress, egress queue, read count, recovery and meter properties"
 	@echo "make mutants   mutation runs of the enabled units"
 	@echo "make mutant-proofs  equivalence proofs of surviving mutants (not part of CI)"
@@ -65,53 +66,72 @@ elab:
 elab-%:
 	@$(CHECK) $@ $(call synth_lint,$(TOP),$(PARAMS_$*),$(DESIGN_F))
 
-# The longest tests start first, so the run does not end waiting on one of them. Under Verilator the
-# default build's first test and the slowest unit tests start early, the first tests of the other two
-# top-level builds start after the unit tests, since the builds compile one at a time, and the other
-# top-level tests start last, so that none of them holds a job while it waits for its build. For the
-# same reason a unit test that runs another test's build starts a few jobs after that test.
+# Every test runs once, under the simulator that is cheaper for it: the tests of CI_SIM2_TESTS under the
+# default simulator and every other test under Verilator with coverage, whose runs give the coverage step
+# its data. `make regress` runs each test under the other simulator. SIM given to make (make test
+# SIM=verilator) runs every test under that simulator instead, without coverage.
+include dv/ci_sim.mk
+SIM_GIVEN = $(filter command environment,$(firstword $(origin SIM)))
+ci_verilator_tests = $(filter-out $(CI_SIM2_TESTS),$(1))
+ci_sim2_tests = $(filter $(CI_SIM2_TESTS),$(1))
+
+# The longest runs start first, so the run does not end waiting on one of them. A Verilator build of the
+# whole design compiles one at a time, so the first tests of the minimum and maximum builds start after
+# the unit tests and the other top-level tests of those builds last, so that none of them holds a job
+# while it waits for its build. A unit test that runs another test's build starts a few jobs after it.
 SLOW_TESTS = top_meter_rate egress top_stream_table egress_seed21 top_min_stream_stash \
   top_stream_command_bounds top_bank_admission top_stream_gate_time_change top_random_init top_line_rate \
   top_no_buffer buffer sched egress_4p buffer4 top_stream_gate_all top_express_busy_banks top_sched_gates
-COVERAGE_SLOW_TESTS = top_meter_rate egress buffer egress_4p buffer4 egress_seed21
-COVERAGE_BUILDERS = top_min_regression top_max_regression
-TEST_ORDER = $(filter $(TESTS),$(SLOW_TESTS)) $(filter-out $(SLOW_TESTS),$(TESTS))
-COVERAGE_FIRST = $(filter $(TESTS),$(COVERAGE_SLOW_TESTS))
-COVERAGE_ORDER = $(COVERAGE_FIRST) $(filter-out $(COVERAGE_SLOW_TESTS) top_%,$(TESTS)) \
-  $(filter $(TESTS),$(COVERAGE_BUILDERS)) $(filter-out $(COVERAGE_SLOW_TESTS) $(COVERAGE_BUILDERS),$(filter top_%,$(TESTS)))
+TOP_BUILDERS = top_min_regression top_max_regression
+TEST_ORDER = $(filter $(TESTS),$(SLOW_TESTS)) $(filter-out $(SLOW_TESTS) top_%,$(TESTS)) \
+  $(filter $(TESTS),$(TOP_BUILDERS)) $(filter-out $(SLOW_TESTS) $(TOP_BUILDERS),$(filter top_%,$(TESTS)))
 test_spec = $(1):$(or $($(1)_TIMEOUT),$(TEST_TIMEOUT))
 
-# every registered test under Verilator with coverage, which runs slower, then the merged
-# figures of the design and the count of every cover point
+# figures of the design merged over every test with coverage data, and the count of every cover point
 COVERAGE_BUILD = $(TEST_BUILD)/coverage
 COVERAGE_TARGET = 90
 COVERAGE_EXCLUSIONS = dv/coverage_exclusions.txt
 COVERAGE_ENV = COVERAGE_ARGS="SIM=verilator COVERAGE=1 TEST_BUILD=$(COVERAGE_BUILD)" \
   COVERAGE_LOG_DIR=$(COVERAGE_BUILD)/test COVERAGE_TIMEOUT_SCALE=3
-COVERAGE_SPECS = $(foreach t,$(filter-out $(if $(SHARED_POOL),$(TOP_CHECK_TESTS)),$(COVERAGE_ORDER)),\
-  coverage/$(call test_spec,$(t)))
+COVERAGE_SPECS = $(foreach t,$(call ci_verilator_tests,$(TEST_ORDER)),coverage/$(call test_spec,$(t)))
+SIM2_SPECS = $(foreach t,$(call ci_sim2_tests,$(TEST_ORDER)),$(call test_spec,$(t)))
 
-# With test and coverage in one call, the coverage runs join the test step's pool, after its longest
-# test and before the rest, so that the long runs of both steps overlap. The tests of the check build
-# then run on the coverage step's build, after it is compiled, and stand for their coverage runs.
-SHARED_POOL = $(and $(filter test,$(MAKECMDGOALS)),$(filter coverage,$(MAKECMDGOALS)))
-TEST_SPECS = $(foreach t,$(if $(SHARED_POOL),$(filter-out $(TOP_CHECK_TESTS),$(TEST_ORDER)) \
-  $(filter $(TOP_CHECK_TESTS),$(TEST_ORDER)),$(TEST_ORDER)),$(call test_spec,$(t)))
-POOL_SPECS = $(firstword $(TEST_SPECS)) $(if $(SHARED_POOL),$(wordlist 1,$(words $(COVERAGE_FIRST)),\
-  $(COVERAGE_SPECS))) $(if $(FORMAL_POOLED),$(FORMAL_SPECS)) $(wordlist 2,$(words $(TEST_SPECS)),$(TEST_SPECS)) \
-  $(if $(SHARED_POOL),$(wordlist $(words x $(COVERAGE_FIRST)),$(words $(COVERAGE_SPECS)),$(COVERAGE_SPECS)))
+# the test step's pool: the coverage runs, with the proof jobs after the longest of them when formal is
+# asked in the same call, and the default simulator's runs after the unit tests under coverage
+COVERAGE_LEAD = $(words $(call ci_verilator_tests,$(filter $(TESTS),$(SLOW_TESTS))))
+CI_POOL_SPECS = $(wordlist 1,$(COVERAGE_LEAD),$(COVERAGE_SPECS)) $(if $(FORMAL_POOLED),$(FORMAL_SPECS)) \
+  $(SIM2_SPECS) $(wordlist $(words x $(wordlist 1,$(COVERAGE_LEAD),$(COVERAGE_SPECS))),$(words $(COVERAGE_SPECS)),$(COVERAGE_SPECS))
+GIVEN_POOL_SPECS = $(call test_spec,$(firstword $(TEST_ORDER))) $(if $(FORMAL_POOLED),$(FORMAL_SPECS)) \
+  $(foreach t,$(wordlist 2,$(words $(TEST_ORDER)),$(TEST_ORDER)),$(call test_spec,$(t)))
+TESTED_WITH_COVERAGE = $(and $(filter test,$(MAKECMDGOALS)),$(if $(SIM_GIVEN),,x))
 
 test:
-	@TEST_SIM=$(SIM) TEST_LOG_DIR=$(TEST_BUILD)/test $(if $(SHARED_POOL),$(COVERAGE_ENV) TOP_CHECK_SHARED=1) dv/scripts/run_tests \
-	  $(if $(filter file,$(origin TESTS)),--all) $(POOL_SPECS)
+ifeq ($(SIM_GIVEN),)
+	@TEST_SIM=sim2 TEST_LOG_DIR=$(TEST_BUILD)/test $(COVERAGE_ENV) dv/scripts/run_tests \
+	  $(if $(filter file,$(origin TESTS)),--all) $(CI_POOL_SPECS)
+else
+	@TEST_SIM=$(SIM) TEST_LOG_DIR=$(TEST_BUILD)/test dv/scripts/run_tests \
+	  $(if $(filter file,$(origin TESTS)),--all) $(GIVEN_POOL_SPECS)
+endif
 
 coverage:
-	@$(if $(SHARED_POOL),tests=0,$(COVERAGE_ENV) TEST_LOG_DIR=$(COVERAGE_BUILD)/test dv/scripts/run_tests \
+	@$(if $(TESTED_WITH_COVERAGE),tests=0,$(COVERAGE_ENV) TEST_LOG_DIR=$(COVERAGE_BUILD)/test dv/scripts/run_tests \
 	  $(COVERAGE_SPECS); tests=$$?); \
 	  $(CHECK) coverage dv/scripts/coverage_report $(COVERAGE_BUILD) $(COVERAGE_TARGET) $(COVERAGE_EXCLUSIONS); report=$$?; \
 	  cat build/check/coverage.log; \
 	  $(CHECK) cover-points dv/scripts/cover_points $(COVERAGE_BUILD) $(RTL_DIR)/check; points=$$?; \
 	  cat build/check/cover-points.log; [ $$tests -eq 0 ] && [ $$report -eq 0 ] && [ $$points -eq 0 ]
+
+# every test under the simulator that CI does not run it under, outside CI; the tests of the Verilator
+# check build exist to run the default build under Verilator, so they have no run here
+REGRESS_BUILD = $(TEST_BUILD)/regress
+REGRESS_SPECS = $(foreach t,$(filter-out $(TOP_CHECK_TESTS),$(TEST_ORDER)),\
+  $(if $(filter $(t),$(CI_SIM2_TESTS)),verilator/)$(call test_spec,$(t)))
+
+.PHONY: regress
+regress:
+	@TEST_SIM=sim2 TEST_LOG_DIR=$(REGRESS_BUILD)/test VERILATOR_ARGS="SIM=verilator TEST_BUILD=$(REGRESS_BUILD)" \
+	  TEST_ARGS="TEST_BUILD=$(REGRESS_BUILD)" dv/scripts/run_tests $(if $(filter file,$(origin TESTS)),--all) $(REGRESS_SPECS)
 
 # With test and formal in one call, the proof jobs join the test step's pool after its longest tests,
 # so that the longest proofs do not run alone at the end. Each has a minute beyond its own limit.

@@ -41,22 +41,14 @@ top_dir = $(or $(TOP_DIR_$(1)),$(TOP_BUILD)/$(1))
 
 $(foreach c,$(TOP_CONFIGS),$(eval $(call top_build_rule,$(c),$(c),$(sim_compiler_$(SIM)))))
 
-# The check build is the default build under Verilator. When the test and coverage steps run in one
-# call (TOP_CHECK_SHARED=1), the check build of the default simulator's tests is the coverage step's
-# default build, with its flags and folder, so that the design is compiled once under Verilator; those
-# tests then also write coverage data into their own folders.
+# The check build is the default build under Verilator, which its tests use whatever the simulator, so
+# under Verilator they run on the default build.
 ifeq ($(SIM),verilator)
 top_name = $(patsubst check,default,$(1))
 else
 top_name = $(1)
-ifeq ($(TOP_CHECK_SHARED),1)
-TOP_DIR_check = $(TEST_BUILD)/coverage/top/verilator/default
-TOP_OPT_check = $(TOP_OPT_default)
-$(eval $(call top_build_rule,check,default,verilator,$(COVERAGE_FLAGS_ON)))
-else
 TOP_OPT_check ?= $(TOP_OPT_O0)
 $(eval $(call top_build_rule,check,default,verilator))
-endif
 endif
 
 # Builds are shared by the tests of one build, so a lock keeps parallel tests from compiling twice. A
@@ -81,9 +73,7 @@ test-top_$(1):
 	  +verilator+seed+$(4) +verilator+rand+reset+2
 endef
 
-# A test of the shared check build writes its output where the coverage step reads it, since its run
-# under the coverage step would be the same binary with the same arguments, and that step leaves it out.
-top_out = $(if $(and $(filter check,$(2)),$(filter 1,$(TOP_CHECK_SHARED))),$(TEST_BUILD)/coverage,$(TEST_BUILD))/top_$(1)
+top_out = $(TEST_BUILD)/top_$(1)
 
 $(eval $(call top_test,line_rate,default,line_rate,11,2400))
 $(eval $(call top_test,latency,default,latency,12,2400))
