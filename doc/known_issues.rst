@@ -14,8 +14,6 @@ Targets not met
      - State
    * - Layout of every unit (``make pnr``)
      - ``make pnr`` lays out each unit alone at reduced sizes, and the egress block by its 13 parts (README, section Layout). Every unit and part but one routes clean and meets setup and hold at both corners. The stream filters and gates (``nt_filter_gate``, 256 meters, 16 list entries, 302 macros) miss hold at BC by 29.0 ps on output ports, in the best of four runs. The first two, with the port delays against the real clock, missed setup at WC on the response output by 29 to 42 ps (and the second, at 40% utilization, by 172.8 ps on an input padded for hold, with 1,339 router violations). The last two give the port delays against a neighbour 436 ps down the tree, as the buffer does. They route clean, meet setup at both corners and hold at WC, and every register and RAM path meets hold at BC, but the outputs miss hold at BC by 30.7 ps without a hold margin and by 29.0 ps with one of 30 ps. One neighbour latency serves both corners in one SDC, and it is the slow corner's, while the unit's own tree at BC is about half as deep, so the BC hold check of the outputs is timed against a neighbour's register clocked later than a BC neighbour's would be. The failing outputs already start at registers, so a neighbour latency per corner, or hold buffers on the outputs against the slow corner's neighbour, remains. No layout figure of the whole bridge is claimed; ``make synth`` gives the synthesis figure of the default build. ``make formal`` proves the properties listed in the test plan, not the whole design.
-   * - CI time on a two-core machine
-     - The CI must end within 120 minutes on a two-core machine, and it cannot. The last clean-clone run of ``.ci/run`` with an empty HOME took 3,270 s on eight cores and 20,378 s of processor time, so two cores need at least 170 minutes (README, section Build and test, with the time of each part). The run is shorter than before by a third: initialization now takes 528 cycles in place of 16,400 and 32,784, the unit tests that differ only in testbench parameters or seed share their builds, and the short unit builds compile at -O0 under coverage. Meeting the limit needs about 6,500 s less. The default simulator's top-level runs take 5,968 s, about four times the same runs under Verilator, and the Verilator unit builds with coverage take most of the 5,849 s of their step, so the limit could be met only by running part of the tests under one simulator alone in CI, which has not been done. The time under ``taskset`` on two cores was not measured. The aim of half an hour on eight cores is not met either (55 minutes).
 
 Weaknesses
 ==========
@@ -28,7 +26,7 @@ Weaknesses
    * - Clock margin at the slow corner
      - ``make synth`` on this version estimates the layout of the default build at 2,495 ps against 2,560 ps (2,173,228 cells, 456,466 registers), so the clock is met with 65 ps to spare. Synthesis aims at 96% of the period (tools/README.rst), and the slacks here are against the period. Six paths keep less than 100 ps: a gate list's admin window, from ``window_fresh`` through the window select into the scheduler's register read (42.9 ps), kept so that the window is never behind its index (egress unit document); the start engine's remainder, ``bit_index`` into ``ns_rem`` (65.0 ps); the deferred count FIFO's ``head_bank`` (88.5 ps); the read count's ``clear_done`` output (93.7 ps); a gate list's ``entry_close_step`` (94.4 ps); and the queue's ``pop_desc_index`` (96.3 ps). Every other listed path keeps at least 102.8 ps. The estimate of the whole design moves between runs of nearly the same design. On this version before its last four changes (the time base's set with an adjustment, the recovery registers' address bits, the stream table size check and the reader's discard rule) it gave 2,633 ps, missed on a path from ``m_axis_tready`` through the host channel's editor into its deferred count FIFO, and with those changes but the reader's 2,585 ps, missed on the shaper credit. An output register with a skid entry in the host port, which took ``m_axis_tready`` off that path, made synthesis report the clock out of reach (4,932 ps, with a high-fanout net of the stream filter left unbuffered), so it was taken back and the path from ``m_axis_tready`` stays as it was. Earlier versions, aimed at the whole period, gave 2,572 to 2,662 ps with a different latest path each time. Units flattened into the top (the stream filters and gates, the recovery functions and the meters) show only when they hold one of the listed paths, so in this run every path of theirs keeps at least 102.8 ps. ``step_ns_next`` into the gate lists stays combinational (entry below), and its paths keep at least 94.4 ps.
    * - Coverage measure
-     - ``make coverage``, run whole in CI, reached 99.7% of the RTL's lines (6,658 of 6,675) and 99.4% of its branches (2,726 of 2,742) over 118 tests with coverage data, against 90% of each, and hit 59 of the 60 cover points (``.ci/run`` on this version before its last changes). The missed point, a red frame at a meter with mark-all-frames-red, had been hit by random meter settings that the shorter initialization moved, and ``top_meter`` now sends such frames on purpose and hits it 3 times in the coverage build. A branch is every arm of an if, an else-if chain, a case and a conditional operator, counted once for its place in the source. Seven arms begin with a ``return``, which Verilator 5.052 never counts, so they stay missed whatever the tests do (``reduce_step``, ``charged`` and ``family_rows``). The 16 arms not taken are listed with their reasons in the test plan. Besides the seven, they are the default arms of four state machines and of the host port's receive counter case, the return wait saturation of the buffer's free lists, a ``GATE_STATUS`` write with its error bit clear, a stream gate search ending exactly on a cycle start, and the stream table engine's wait for a read port.
+     - ``make coverage`` reports from CI's own runs, in which only the top-level tests run under Verilator, so the unit tests add no coverage data. It reached 98.6% of the RTL's lines (6,569 of 6,664) and 97.0% of its branches (2,654 of 2,737) over the 76 top-level tests, against 90% of each, and hit all 60 cover points (``.ci/run`` under ``taskset -c 0,1``, on this version before the last changes of the egress block). The earlier count over every unit and top-level test (99.7% and 99.4%, on the release before this one) left 16 arms untaken, so about 67 of the 83 arms that CI's runs leave untaken are taken only by unit tests. A branch is every arm of an if, an else-if chain, a case and a conditional operator, counted once for its place in the source. Seven arms begin with a ``return``, which Verilator 5.052 never counts, so they stay missed whatever the tests do (``reduce_step``, ``charged`` and ``family_rows``). The test plan lists the untaken arms by file.
    * - Unknown values accepted by the layout equivalence check
      - The equivalence check of a routed unit lets an output or net that the reference's findings name as unknown take any value. In ``make pnr-eq-ingress`` these are the request outputs of channels 9 to 16, which the ingress laid out alone leaves undriven because the request interface takes its default size of 17 channels at four ports. A check of a copy of the routed netlist limited to the 9 driven channels showed every driven output equal under the strict rule, and that check is not a make target. In ``make pnr-eq-streamid`` it is the read one entry past the end of the cuckoo path in ``nt_stream_id_path`` (``move_dest``), whose value the select on the last index discards in every state the path reaches, by a reading of the RTL, not by a proof. Under the strict rule the check of the routed stream identification had no answer at a budget of 900 seconds.
    * - Port delays of units with a deep clock tree

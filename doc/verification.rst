@@ -663,7 +663,7 @@ Three checks are made on every frame the transparent clock tests see on the line
 Coverage
 ========
 
-``make coverage`` runs every registered test under Verilator with line coverage (``--coverage-line``, which also places a point on every arm of a branch) and cover point coverage (``--coverage-user``), each test writing its own data file, merges the files and reports the lines and branches of the design (``rtl/``, without the bound checkers) in total and by unit. It fails when either total is below the requirement's 90%. Time limits are three times those of ``make test``, because the instrumented builds run slower.
+``make coverage`` runs every test that CI runs under Verilator (the top-level tests, section Build and test of the README) with line coverage (``--coverage-line``, which also places a point on every arm of a branch) and cover point coverage (``--coverage-user``), each test writing its own data file, merges the files and reports the lines and branches of the design (``rtl/``, without the bound checkers) in total and by unit. It fails when either total is below the requirement's 90%. Time limits are three times those of ``make test``, because the instrumented builds run slower.
 
 The line figure is Verilator's own conversion of the merged points to lcov, in which a line is hit when every point that covers it is hit. The branch figure counts the arms that Verilator instruments: both arms of every if, the implicit else included, every arm of an else-if chain, every case item and both arms of a conditional operator. lcov sums both figures. Verilator's conversion is not used for branches, because it lists as branches every point of a line that holds more than one, so a statement block that shares a line with an arm counts as a branch, and a long arm counts again on every line of its body that holds another point.
 
@@ -673,7 +673,69 @@ Code that has no gates in the netlist is left out through ``dv/coverage_exclusio
 
 Verilator 5.052 never counts an arm whose first statement is a ``return``, as a small module with a case of returns in a function shows, so such an arm reads 0 in every test. Seven arms of the design are written so (``reduce_step`` in ``nt_gate_start``, ``charged`` in ``nt_sched_cbs`` and ``family_rows`` in ``nt_stats_family_regs``), and they are counted as missed.
 
-The whole ``make coverage``, run by ``.ci/run`` on this version before its last changes, reached 99.7% of the lines (6,658 of 6,675) and 99.4% of the branches (2,726 of 2,742) over the 118 tests with coverage data and hit 59 of the 60 cover points. The missed point, ``cover_meter_mark_all_red``, had been hit by random meter settings that the shorter initialization moved, and ``top_meter`` now ends with a meter that marks all frames red and meets a frame over both buckets, which hits it 3 times in the coverage build. An earlier count, with the present report and exclusions, was made over the data of 98 tests, as ``make coverage TESTS="..."`` with these names gives it: the unit tests ``buffer``, ``buffer4``, ``buffer_stripe``, ``classify``, ``classify_min``, ``egress``, ``egress_4p``, ``egress_seed21``, ``egress_strip_4p``, ``fifo``, ``frer``, ``frer_min``, ``host``, ``ingress``, ``ingress_min``, ``mac_mm``, ``mac_port``, ``meter``, ``meter_max``, ``meter_min``, ``parser``, ``regs``, ``regs_p4``, ``remark``, ``remark_p4``, ``sched``, ``sched_gcl16``, ``sched_gcl256``, ``stats_family``, ``stats_family_p4``, ``stream_gate``, ``stream_gate_min``, ``stream_id``, ``stream_id_max``, ``stream_id_min``, ``tc_patch``, ``time_base`` and ``ts_offset``, and the top-level tests ``top_arbitration``, ``top_bank_admission``, ``top_egress_reset``, ``top_express_busy_banks``, ``top_forwarding``, ``top_frer``, ``top_frer_family_copy``, ``top_frer_individual_counters``, ``top_host``, ``top_latency``, ``top_line_rate``, ``top_line_rate_rtag``, ``top_link_fault``, ``top_meter``, ``top_meter_rate``, ``top_min_regression``, ``top_min_stream``, ``top_mm_link``, ``top_mm_min_fragment``, ``top_mm_preempt_delay``, ``top_mm_rx_errors``, ``top_mm_tx_fault``, ``top_mm_verify``, ``top_mm_verify_timeout``, ``top_no_buffer``, ``top_priority``, ``top_random_init``, ``top_reassembly_drops``, ``top_reset``, ``top_runt_storm``, ``top_rx_errors``, ``top_sched_cbs``, ``top_sched_gates``, ``top_sched_gcl_readback``, ``top_sched_hold``, ``top_sched_overrun``, ``top_sched_permit``, ``top_sched_priority``, ``top_sched_r1``, ``top_sched_s3``, ``top_sched_time_jump``, ``top_sched_time_swap``, ``top_stats``, ``top_stream_command_bounds``, ``top_stream_filter``, ``top_stream_gate``, ``top_stream_gate_all``, ``top_stream_gate_time_change``, ``top_stream_id``, ``top_stream_reset``, ``top_stream_table``, ``top_stream_verilator``, ``top_tc``, ``top_tc_preempt``, ``top_tc_rtag``, ``top_tc_s4``, ``top_tc_udp``, ``top_tc_verilator``, ``top_verilator_smoke`` and ``top_vlan``. The other 10 registered tests are not in it. A test can only add hits, so the figures are a lower bound of the whole target's.
+The ``make coverage`` of a clean-clone ``.ci/run`` under ``taskset -c 0,1``, on this version before the last changes of the egress block, reached 98.6% of the lines (6,569 of 6,664) and 97.0% of the branches (2,654 of 2,737) over the 76 top-level tests and hit all 60 cover points. By unit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``buf``
+     - 100.0% (428 of 428)
+     - 99.5% (185 of 186)
+   * - ``chan``
+     - 97.0% (296 of 305)
+     - 88.9% (104 of 117)
+   * - ``common``
+     - 100.0% (42 of 42)
+     - 100.0% (20 of 20)
+   * - ``egress``
+     - 99.0% (1,416 of 1,430)
+     - 98.4% (633 of 643)
+   * - ``filter``
+     - 98.9% (651 of 658)
+     - 97.6% (279 of 286)
+   * - ``frer``
+     - 99.5% (433 of 435)
+     - 98.7% (153 of 155)
+   * - ``host``
+     - 85.2% (138 of 162)
+     - 84.8% (56 of 66)
+   * - ``mac``
+     - 98.7% (850 of 861)
+     - 96.6% (342 of 354)
+   * - ``macro``
+     - 100.0% (6 of 6)
+     - 100.0% (4 of 4)
+   * - ``meter``
+     - 100.0% (260 of 260)
+     - 98.9% (89 of 90)
+   * - ``pipe``
+     - 98.7% (601 of 609)
+     - 97.4% (188 of 193)
+   * - ``regs``
+     - 97.2% (599 of 616)
+     - 94.2% (290 of 308)
+   * - ``streamid``
+     - 99.5% (647 of 650)
+     - 98.3% (229 of 233)
+   * - ``tc``
+     - 100.0% (129 of 129)
+     - 100.0% (57 of 57)
+   * - ``time``
+     - 100.0% (57 of 57)
+     - 100.0% (21 of 21)
+   * - ``top``
+     - 100.0% (16 of 16)
+     - 100.0% (4 of 4)
+   * - total
+     - 98.6% (6,569 of 6,664)
+     - 97.0% (2,654 of 2,737)
+
+The untaken arms of that run, by file: ``nt_regs`` 14, ``nt_parser`` 13, ``nt_host_port`` 10, ``nt_mac_rx`` 8, ``nt_fdb``, ``nt_gate_cmd`` and ``nt_stream_id_engine`` 4 each, ``nt_gate_start``, ``nt_mac_tx`` and ``nt_stats_family_regs`` 3 each, ``nt_crc32``, ``nt_gate_search`` and ``nt_sched_cbs`` 2 each, and one each in ``nt_buf_free``, ``nt_egress_desc_free``, ``nt_egress_queue``, ``nt_egress_rtag``, ``nt_gate_list``, ``nt_sched_regs``, ``nt_gate_engine``, ``nt_frer``, ``nt_frer_recovery``, ``nt_mm_rx``, ``nt_meter``, ``nt_maint_sched`` and ``nt_regs_port`` (``build/coverage/report/arms``). The earlier count below, which had the unit tests' data too, left 16 arms untaken, so about 67 of these 83 are taken only by unit tests, which add no data now that they run under the default simulator. They were not listed one by one.
+
+Before each test ran once, every test also ran under Verilator with coverage. That count, on the release before this one, with the present report and exclusions, is kept below, with the arms it left untaken, as the reference for what the unit tests add. It was made over the data of 98 tests, as ``make coverage TESTS="..."`` with these names gives it: the unit tests ``buffer``, ``buffer4``, ``buffer_stripe``, ``classify``, ``classify_min``, ``egress``, ``egress_4p``, ``egress_seed21``, ``egress_strip_4p``, ``fifo``, ``frer``, ``frer_min``, ``host``, ``ingress``, ``ingress_min``, ``mac_mm``, ``mac_port``, ``meter``, ``meter_max``, ``meter_min``, ``parser``, ``regs``, ``regs_p4``, ``remark``, ``remark_p4``, ``sched``, ``sched_gcl16``, ``sched_gcl256``, ``stats_family``, ``stats_family_p4``, ``stream_gate``, ``stream_gate_min``, ``stream_id``, ``stream_id_max``, ``stream_id_min``, ``tc_patch``, ``time_base`` and ``ts_offset``, and the top-level tests ``top_arbitration``, ``top_bank_admission``, ``top_egress_reset``, ``top_express_busy_banks``, ``top_forwarding``, ``top_frer``, ``top_frer_family_copy``, ``top_frer_individual_counters``, ``top_host``, ``top_latency``, ``top_line_rate``, ``top_line_rate_rtag``, ``top_link_fault``, ``top_meter``, ``top_meter_rate``, ``top_min_regression``, ``top_min_stream``, ``top_mm_link``, ``top_mm_min_fragment``, ``top_mm_preempt_delay``, ``top_mm_rx_errors``, ``top_mm_tx_fault``, ``top_mm_verify``, ``top_mm_verify_timeout``, ``top_no_buffer``, ``top_priority``, ``top_random_init``, ``top_reassembly_drops``, ``top_reset``, ``top_runt_storm``, ``top_rx_errors``, ``top_sched_cbs``, ``top_sched_gates``, ``top_sched_gcl_readback``, ``top_sched_hold``, ``top_sched_overrun``, ``top_sched_permit``, ``top_sched_priority``, ``top_sched_r1``, ``top_sched_s3``, ``top_sched_time_jump``, ``top_sched_time_swap``, ``top_stats``, ``top_stream_command_bounds``, ``top_stream_filter``, ``top_stream_gate``, ``top_stream_gate_all``, ``top_stream_gate_time_change``, ``top_stream_id``, ``top_stream_reset``, ``top_stream_table``, ``top_stream_verilator``, ``top_tc``, ``top_tc_preempt``, ``top_tc_rtag``, ``top_tc_s4``, ``top_tc_udp``, ``top_tc_verilator``, ``top_verilator_smoke`` and ``top_vlan``. The other 10 registered tests are not in it. A test can only add hits, so the figures are a lower bound of the whole target's.
 
 .. list-table::
    :header-rows: 1

@@ -31,9 +31,9 @@ doc/known_issues.rst lists every known weakness.
 
 ## Release 1.0
 
-Release 1.0 holds every feature above in RTL, each with its unit tests and with top-level tests against the reference model, in the default build (eight ports), the minimum build (four ports) and the maximum build. The CI command of section Build and test checks the release on every run: lint and synthesis lint of the three builds, 44 unit tests and 76 top-level tests under the default simulator, the same tests under Verilator with line, branch and cover point coverage, 21 proof jobs of the invariants and the bounds, and 70 mutant rows. Synthesis (`make synth`), the layout of each unit (`make pnr`, `make pnr-eq`), the netlist checks (`make netlist-test`, `make netlist-xstart`), the protocol models (`make model`) and the equivalence proofs of surviving mutants (`make mutant-proofs`) run outside CI, because they take hours or need the layout flow, and their last figures are in the sections below.
+Release 1.0 holds every feature above in RTL, each with its unit tests and with top-level tests against the reference model, in the default build (eight ports), the minimum build (four ports) and the maximum build. The CI command of section Build and test checks the release on every run: lint and synthesis lint of the three builds, 44 unit tests under the default simulator and 76 top-level tests under Verilator with line, branch and cover point coverage, each test run once, 21 proof jobs of the invariants and the bounds, and 70 mutant rows. The same tests under the other simulator (`make regress`), synthesis (`make synth`), the layout of each unit (`make pnr`, `make pnr-eq`), the netlist checks (`make netlist-test`, `make netlist-xstart`), the protocol models (`make model`) and the equivalence proofs of surviving mutants (`make mutant-proofs`) run outside CI, because they take hours or need the layout flow, and their last figures are in the sections below.
 
-Two targets are not met in this release, and doc/known_issues.rst gives each with its best figure: the layout of the stream filters and gates, which misses hold at the fast corner by 29.0 ps on output ports, and the time of the CI command on a two-core machine. The clock is met by the synthesis estimate with less than 100 ps to spare on six paths, in a synthesis of the design before its last five changes (section Measured results). The other entries of that list are limits of the design or of its verification, each with its reason.
+One target is not met in this release, and doc/known_issues.rst gives it with its best figure: the layout of the stream filters and gates, which misses hold at the fast corner by 29.0 ps on output ports. The clock is met by the synthesis estimate with less than 100 ps to spare on six paths, in a synthesis of the design before its last five changes (section Measured results). The other entries of that list are limits of the design or of its verification, each with its reason.
 
 ## Measured results
 
@@ -67,8 +67,8 @@ Two targets are not met in this release, and doc/known_issues.rst gives each wit
 | Long frames after short frames held by their first bank, all eight ports (design review R6) | no frame lost for lack of a cell | 824 of 920 long frames admitted and 96 refused by the bank limit as the model predicts, none counted in `DROP_NO_BUFFER` | `make test-top_bank_admission` |
 | Reassembly drops right after express frames on every port, host at full rate | every request picked within the stated bound (26 cycles) | longest pick wait 15 cycles, at most two requests in a channel queue | `make test-top_reassembly_drops` |
 | Clock at the slow corner, default build, layout estimate of synthesis aimed at 96% of the period | 2,560 ps (390.625 MHz) | 2,495 ps, met with 65 ps to spare; six paths keep less than 100 ps, the least 42.9 ps (listed in doc/known_issues.rst, Clock margin at the slow corner); run on the design before its last five changes, which were not synthesized | `make synth` |
-| Line and branch coverage, every unit and top-level test under Verilator | at least 90% of the RTL's lines and of its branches | 99.7% of lines (6,658 of 6,675) and 99.4% of branches (2,726 of 2,742) over 118 tests | `make coverage` |
-| Cover points of the test plan | every point hit | 59 of 60 hit in the last whole run; the missed point, a red frame at a meter with mark-all-frames-red, is hit 3 times by `top_meter` in the coverage build since that test sends such frames on purpose | `make coverage`, `make test-top_meter SIM=verilator COVERAGE=1` |
+| Line and branch coverage, from CI's own runs (the top-level tests, under Verilator) | at least 90% of the RTL's lines and of its branches | 98.6% of lines (6,569 of 6,664) and 97.0% of branches (2,654 of 2,737) over 76 tests | `make coverage` |
+| Cover points of the test plan | every point hit | 60 of 60 hit by CI's runs | `make coverage` |
 | Invariants: every cell freed exactly once, frames of a class in order, a sequence number passed at most once within the recovery history, no bucket above its burst | proved at small sizes, each also asserted in every simulation | 21 proof jobs pass, every one unbounded (induction or property-directed reachability); assumptions and what is not proved in doc/known_issues.rst | `make formal` |
 | Mutant table, 70 deliberate test bugs drawn by script | each killed, proved equivalent or waived, at most two waived | 67 killed, 1 proved equivalent, 2 waived | `make mutants` |
 
@@ -145,28 +145,28 @@ The test command is:
 make lint test elab coverage formal mutants
 ```
 
-`.ci/run` installs the packages it needs (tshark, zlib, lcov and scapy) and runs that command: lint and synthesis lint of three builds, 44 unit tests and 76 top-level tests under the default simulator, the same tests under Verilator with line, branch and cover point coverage, 21 proof jobs and 70 mutant rows. It closes with the wall and processor time of the command and the count of checks that passed and failed. `CI_STEPS` replaces the list of steps for a run by hand. Tests that fail for a reason listed in doc/known_issues.rst are named in `dv/known_failures.txt` and reported apart without failing the run. `make test SIM=verilator` runs the tests under Verilator instead of the default simulator. Outside CI, `make model` runs the protocol models, `make synth` the synthesis, `make pnr` and `make pnr-eq` the layout of each unit and its equivalence check, and `make netlist-test` and `make netlist-xstart` the netlist checks.
+`.ci/run` installs the packages it needs (tshark, zlib, lcov and scapy) and runs that command: lint and synthesis lint of three builds, the tests, the coverage report of their runs, 21 proof jobs and 70 mutant rows. It closes with the wall and processor time of the command and the count of checks that passed and failed. `CI_STEPS` replaces the list of steps for a run by hand. Tests that fail for a reason listed in doc/known_issues.rst are named in `dv/known_failures.txt` and reported apart without failing the run.
 
-Every step runs its jobs in parallel on all cores, the longest first. When `test` is asked together with `coverage` or `formal`, their runs and proof jobs join the test step's pool right after its longest test, so that the long runs of every step overlap. The tests of the Verilator check build then run on the coverage step's build of the default parameters and stand for their own coverage runs, so the design is compiled once under Verilator. Unit tests of one design and testbench share a build: a test that names another in `NAME_BUILD` runs that test's executable with its own plusargs (`NAME_ARGS`) and seed, and keeps its own log and coverage data, and a lock lets one test compile the build while the others wait. Under Verilator with coverage the unit builds whose runs are short compile at -O0 (`UNIT_OPT_O0` in dv/unit.mk), because their compile takes most of their time. The mutant step takes each test's result on clean RTL from the test step when that ran on the same sources. Every result line of the pool gives the wall and processor time of its run, which `build/test/NAME.status` also holds.
+Every test runs once in CI, with its assertions on, under the simulator that is cheaper for it (dv/ci_sim.mk). The unit tests run under the default simulator, which builds a unit testbench in seconds where Verilator with coverage takes up to minutes. The top-level tests run under Verilator with line, branch and cover point coverage, because they share three builds of the design and run about four times faster there, and the coverage step reports from their data. The unit tests add no coverage data, and the coverage target and every cover point are met by the top-level tests alone. `make regress` runs every test under the other simulator (the unit tests under Verilator and the top-level tests under the default simulator), with the same list of known failures, and is run outside CI. The four tests of the Verilator check build (`top_random_init`, `top_verilator_smoke`, `top_stream_verilator`, `top_tc_verilator`) exist to run the default build under Verilator and have no run there. `make test SIM=sim2` or `SIM=verilator` runs every test under one simulator. Outside CI, `make model` runs the protocol models, `make synth` the synthesis, `make pnr` and `make pnr-eq` the layout of each unit and its equivalence check, and `make netlist-test` and `make netlist-xstart` the netlist checks.
 
-The CI must end within 120 minutes on a two-core machine, and it does not (doc/known_issues.rst, CI time on a two-core machine). The two-core figure below is the processor time of one whole run of the command divided by two, which a two-core machine cannot beat, and it was not measured under `taskset`. One clean-clone run of `.ci/run` with an empty HOME, on this version before its last changes (the gate list's close before its first swap, the egress reader's landing test and the meter test's mark-all-frames-red case), took 3,270 s on eight cores that also ran one two-core job, and 20,378 s of processor time. It reported 331 passes, 4 known failures and 4 failures, all mended since: `egress_strip` failed under the default simulator as it did under Verilator, and is now listed under both, `top_sched_gate_frame_end` met the gate list fault that the close before the first swap mends, under both simulators, and one cover point was not hit. Its processor time by part:
+Every step runs its jobs in parallel on all cores, the longest first. When `test` is asked together with `formal`, the proof jobs join the test step's pool right after its longest runs, so that the long runs of every step overlap, and with `coverage` that step only reports. The three Verilator builds of the design compile one at a time, each with every core. Unit tests of one design and testbench share a build: a test that names another in `NAME_BUILD` runs that test's executable with its own plusargs (`NAME_ARGS`) and seed, and keeps its own log, and a lock lets one test compile the build while the others wait. The mutant step runs each row's unit test under the default simulator and takes its result on clean RTL from the test step when that ran on the same sources. Every result line of the pool gives the wall and processor time of its run, which `build/test/NAME.status` (`build/coverage/test/NAME.status` for a run under coverage) also holds.
+
+The CI must end within 120 minutes on a two-core machine. One clean-clone run of `.ci/run` with an empty HOME under `taskset -c 0,1`, on this version before the last changes of the egress block and its tests, took 38.4 minutes, while the other six cores ran layouts and simulations. It reported 219 passes and 3 known failures (`egress_third`, `egress_third_4p`, `egress_strip`, since taken off the list). Its processor time by part:
 
 | Part | Processor time |
 | --- | --- |
-| lint and synthesis lint | 165 s |
-| unit tests, default simulator (builds of about 8 s each) | 2,171 s |
-| top-level tests, default simulator | 5,968 s |
-| proof jobs | 1,267 s |
-| unit tests, Verilator with coverage, builds included | 5,849 s |
-| top-level tests, Verilator with coverage, the three builds included | 4,057 s |
-| coverage report and cover points | 49 s |
-| mutant rows | 588 s |
-| the whole command | 20,378 s |
+| lint and synthesis lint | 110 s |
+| unit tests, default simulator, builds included | 869 s |
+| top-level tests, Verilator with coverage, the three builds included | 2,376 s |
+| proof jobs | 538 s |
+| coverage report and cover points | 26 s |
+| mutant rows | 299 s |
+| the whole command | 4,347 s |
 
-| Command | Eight cores | Two cores |
+| Command | Two cores (`taskset -c 0,1`) | Eight cores |
 | --- | --- | --- |
-| `make lint test elab coverage formal mutants` | 3,270 s (55 min), measured | at least 10,189 s (170 min), from the processor time |
+| `.ci/run` | 2,306 s (38.4 min), measured | not measured on an idle machine for this version (aim: 30 minutes) |
 
-The earlier runs took 24,617 s and 32,310 s of processor time on loaded machines. Three changes brought it down: initialization takes 528 cycles in place of 16,400 (eight ports) and 32,784 (four ports), which was a third of the simulated cycles of the top-level tests, the unit tests that differ only in testbench parameters or seed share their builds, and the short unit tests compile at -O0 under coverage. The largest parts left are the default simulator's top-level runs, which take about four times the processor time of the same runs under Verilator (`top_meter_rate` 1,084 s against about 450 s), and the Verilator builds with coverage.
+Before each test ran once, the command ran every test under both simulators and took 20,378 s of processor time on a loaded machine (5,820 s on an idle one), so two cores needed at least 170 minutes on the loaded machine. The default simulator's top-level runs were the largest part, at about four times the processor time of the same runs under Verilator, followed by the Verilator unit builds with coverage.
 
 Which tool runs each step, and the tool versions, are in tools/README.rst.
