@@ -45,6 +45,7 @@ rtl/check/nt_egress_count_check.sv
 rtl/check/nt_egress_reader_check.sv
 rtl/check/nt_egress_return_check.sv
 rtl/check/nt_egress_defer_check.sv
+rtl/check/nt_egress_defer_arb_check.sv
 rtl/check/nt_egress_bind.sv
 rtl/check/nt_sched_check.sv
 rtl/check/nt_gate_check.sv

@@ -59,6 +59,8 @@ module nt_egress_bind;
       .req_key   (req_key),
       .grant     (grant),
       .enable    (enable),
+      .req_discard(req_discard),
+      .hold_discard(hold_discard),
       .bank_valid(bank_valid),
       .bank_cell (bank_cell)
   );
@@ -84,8 +86,9 @@ module nt_egress_bind;
   bind nt_egress_reader nt_egress_reader_check #(
       .NUM_BANKS  (NUM_BANKS),
       .SEQ_W      (SEQ_W),
-      .NEXT_CELL_W(FRAME_CELLS_W + 1),
-      .KEY_W      (KEY_W)
+      .NEXT_CELL_W (FRAME_CELLS_W + 1),
+      .KEY_W       (KEY_W),
+      .WORD_INDEX_W(WORD_INDEX_W)
   ) reader_check (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -93,7 +96,8 @@ module nt_egress_bind;
       .in_flight     (in_flight),
       .in_flight_link(in_flight_link),
       .rsp_hit       (rsp_hit),
-      .load          (load),
+      .load          (new_frame && !drop),
+      .replace       (new_frame && drop),
       .load_discard  (load_discard),
       .reads_granted (reads_granted),
       .head_cells    (frame_entry[0].desc.frame.cells),
@@ -116,7 +120,7 @@ module nt_egress_bind;
       .held          (held),
       .read_discard  (read_discard),
       .want_frame    (want_frame),
-      .word_in_cell  (word_index[1:0]),
+      .word_index    (word_index),
       .head_pop      (head_pop),
       .head_base     (frame_entry[0].base)
   );
@@ -129,7 +133,12 @@ module nt_egress_bind;
       .rst_n          (rst_n),
       .load           (load),
       .withdrawing    (withdrawing),
+      .spec           (spec),
+      .drop           (drop),
+      .new_frame      (new_frame),
       .return_valid   (return_valid),
+      .return_frames  (return_frames),
+      .frame_done     (frame_done),
       .head_on_wire   (head_on_wire),
       .frame_count    (frame_count),
       .read_discard   (read_discard),
@@ -144,6 +153,16 @@ module nt_egress_bind;
       .credit_held    (credit_held),
       .finish_credit  (finish_credit),
       .start_credit   (start_credit)
+  );
+
+  bind nt_egress_defer_arb nt_egress_defer_arb_check #(
+      .NUM_READERS(NUM_READERS)
+  ) defer_arb_check (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .slot  (slot),
+      .asking(asking),
+      .grant (grant)
   );
 
   bind nt_egress_defer nt_egress_defer_check #(

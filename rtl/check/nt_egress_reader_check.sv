@@ -4,7 +4,8 @@ module nt_egress_reader_check
     parameter int NUM_BANKS = 4,
     parameter int SEQ_W = 8,
     parameter int NEXT_CELL_W = 8,
-    parameter int KEY_W = 8
+    parameter int KEY_W = 8,
+    parameter int WORD_INDEX_W = 9
 ) (
     input logic                              clk,
     input logic                              rst_n,
@@ -13,6 +14,7 @@ module nt_egress_reader_check
     input logic [  NUM_BANKS-1:0]            in_flight_link,
     input logic [  NUM_BANKS-1:0]            rsp_hit,
     input logic                              load,
+    input logic                              replace,
     input logic                              load_discard,
     input logic                              reads_granted,
     input logic [FRAME_CELLS_W-1:0]          head_cells,
@@ -35,7 +37,7 @@ module nt_egress_reader_check
     input logic                              held,
     input logic                              read_discard,
     input logic                              want_frame,
-    input logic [            1:0]            word_in_cell,
+    input logic [ WORD_INDEX_W-1:0]            word_index,
     input logic                              head_pop,
     input logic [      SEQ_W-1:0]            head_base
 );
@@ -53,12 +55,14 @@ module nt_egress_reader_check
     else $error("bank %0d distance register differs from its cell", b);
 
     // The bank wait bound: an urgent read of the head frame is never granted late, from the cycle
-    // its sop beat is loaded. The words are counted to the beat in which the editor first needs the
-    // cell, which for a popped tag is one beat before its first word.
+    // its sop beat is loaded. The words are counted from the editor's word index to the beat in
+    // which the editor first needs the cell, which for a popped tag is one beat before its first
+    // word.
     logic [SEQ_W+1:0] needed_ahead;
     logic             head_reads;
 
-    assign needed_ahead = {distance, 2'b00} - (SEQ_W + 2)'(word_in_cell) - (SEQ_W + 2)'(head_pop);
+    assign needed_ahead = {read_base + next_cell[b] - head_base, 2'b00}
+        - (SEQ_W + 2)'(in_frame ? word_index : '0) - (SEQ_W + 2)'(head_pop);
     assign head_reads = read_active && !read_discard && frame_count != 2'd0 && read_base == head_base;
 
     urgent_read_in_time :
@@ -166,7 +170,13 @@ module nt_egress_reader_check
       read_age <= '0;
       prev_read_age <= '0;
     end else begin
-      if (load) begin
+      // a frame read ahead and replaced leaves the head frame's age where it was
+      if (replace) begin
+        read_age_valid <= 1'b0;
+        if (prev_read_age != '1) begin
+          prev_read_age <= prev_read_age + 1'b1;
+        end
+      end else if (load) begin
         read_age_valid <= 1'b0;
         prev_age_valid <= read_age_valid;
         prev_read_age  <= read_age == '1 ? read_age : read_age + 1'b1;

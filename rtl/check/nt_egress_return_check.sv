@@ -6,7 +6,12 @@ module nt_egress_return_check #(
     input logic                 rst_n,
     input logic                 load,
     input logic                 withdrawing,
+    input logic                 spec,
+    input logic                 drop,
+    input logic                 new_frame,
     input logic                 return_valid,
+    input logic [          1:0] return_frames,
+    input logic                 frame_done,
     input logic                 head_on_wire,
     input logic [          1:0] frame_count,
     input logic                 read_discard,
@@ -28,6 +33,26 @@ module nt_egress_return_check #(
   assert property (@(posedge clk) disable iff (!rst_n)
       withdrawing |-> frame_count != 2'd0 && !head_on_wire && !mac_start && released == '0)
   else $error("a frame handed back after its start");
+
+  // A frame read ahead sits behind the head frame, was never taken from its queue and never goes
+  // back to it. A pick that takes a frame from the queue behind a head that has not started
+  // only confirms the frame read ahead or replaces it.
+  spec_behind_head :
+  assert property (@(posedge clk) disable iff (!rst_n) spec |-> frame_count == 2'd2)
+  else $error("frame read ahead outside the place behind the head");
+
+  spec_never_returned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      withdrawing && spec |=> return_valid && return_frames == 2'b01)
+  else $error("frame read ahead handed back to its queue");
+
+  spec_replaced :
+  assert property (@(posedge clk) disable iff (!rst_n) spec && new_frame |-> drop)
+  else $error("third frame taken behind a frame read ahead");
+
+  spec_dropped_at_head_end :
+  assert property (@(posedge clk) disable iff (!rst_n) spec && frame_done |-> drop)
+  else $error("frame read ahead became the head frame");
 
   no_load_while_returning :
   assert property (@(posedge clk) disable iff (!rst_n) load |-> !withdrawing && !return_valid)
@@ -52,7 +77,7 @@ module nt_egress_return_check #(
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
       |in_flight_stale
   ) |-> $past(
-      withdrawing
+      withdrawing || drop
   ))
   else $error("read marked stale without a withdrawal");
 

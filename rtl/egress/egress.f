@@ -13,6 +13,7 @@ rtl/egress/nt_sched.sv
 rtl/egress/nt_egress_bank_arb.sv
 rtl/egress/nt_egress_read_count.sv
 rtl/egress/nt_egress_defer.sv
+rtl/egress/nt_egress_defer_arb.sv
 rtl/egress/nt_egress_reader.sv
 rtl/egress/nt_egress_remark_regs.sv
 rtl/egress/nt_egress_edit.sv

@@ -126,6 +126,7 @@ module nt_egress
   cell_t   [NUM_CHANNELS-1:0][   NUM_BANKS-1:0]            reader_req_cell;
   logic    [NUM_CHANNELS-1:0][   NUM_BANKS-1:0][KEY_W-1:0] reader_req_key;
   logic    [NUM_CHANNELS-1:0][             3:0]            reader_req_copies;
+  logic    [NUM_CHANNELS-1:0]                              reader_discard;
   logic    [NUM_CHANNELS-1:0][   NUM_BANKS-1:0]            reader_grant;
   logic    [NUM_CHANNELS-1:0][   NUM_BANKS-1:0]            reader_rsp_hit;
 
@@ -258,6 +259,7 @@ module nt_egress
         .req_cell    (reader_req_cell[r]),
         .req_key     (reader_req_key[r]),
         .req_copies  (reader_req_copies[r]),
+        .req_discard (reader_discard[r]),
         .grant       (reader_grant[r]),
         .rsp_hit     (reader_rsp_hit[r]),
         .rsp_data    (bank_rd.rsp_data),
@@ -343,6 +345,7 @@ module nt_egress
     logic                    held_read;
     logic                    defer_slot;
     logic [NUM_CHANNELS-1:0] defer_asking;
+    logic                    hold_discard;
     logic                    count_valid;
     cell_t                   count_cell;
     logic [             3:0] count_copies;
@@ -374,19 +377,22 @@ module nt_egress
     assign defer_slot = count_clear_done && !counting_read && !held_read;
     assign unused_served = ^bank_served;
 
-    // the lowest channel first
     always_comb begin
       for (int r = 0; r < NUM_CHANNELS; r++) begin
         defer_asking[r] = defer_valid[r] && defer_bank[r] == NB_W'(b);
       end
-      defer_grant[b] = '0;
-      for (int r = NUM_CHANNELS - 1; r >= 0; r--) begin
-        if (defer_slot && defer_asking[r]) begin
-          defer_grant[b] = '0;
-          defer_grant[b][r] = 1'b1;
-        end
-      end
     end
+
+    nt_egress_defer_arb #(
+        .NUM_READERS(NUM_CHANNELS)
+    ) u_defer_arb (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .slot        (defer_slot),
+        .asking      (defer_asking),
+        .grant       (defer_grant[b]),
+        .hold_discard(hold_discard)
+    );
 
     always_comb begin
       count_valid = counting_read;
@@ -412,6 +418,8 @@ module nt_egress
         .rst_n      (rst_n),
         .enable     (count_clear_done && !bank_rd.hold[b]),
         .req_valid  (bank_req_valid[b]),
+        .req_discard(reader_discard),
+        .hold_discard(hold_discard),
         .req_cell   (bank_req_cell[b]),
         .req_key    (bank_req_key[b]),
         .req_copies (reader_req_copies),

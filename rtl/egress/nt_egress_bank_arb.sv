@@ -12,6 +12,8 @@ module nt_egress_bank_arb
     input  cell_t [NUM_READERS-1:0]            req_cell,
     input  logic  [NUM_READERS-1:0][KEY_W-1:0] req_key,
     input  logic  [NUM_READERS-1:0][      3:0] req_copies,
+    input  logic  [NUM_READERS-1:0]            req_discard,
+    input  logic                               hold_discard,
     output logic  [NUM_READERS-1:0]            grant,
     output logic                               bank_valid,
     output cell_t                              bank_cell,
@@ -23,6 +25,11 @@ module nt_egress_bank_arb
   localparam int LEVELS = $clog2(NUM_READERS);
   localparam int LEAVES = 1 << LEVELS;
 
+  // a discard read waits while a deferred count of the bank waits
+  logic [NUM_READERS-1:0] eligible;
+
+  assign eligible = req_valid & ~(req_discard & {NUM_READERS{hold_discard}});
+
   // minimum tree over {valid, key} carrying the cell and copies; the lower index wins a tie
   logic              node_valid [2*LEAVES-1];
   logic  [KEY_W-1:0] node_key   [2*LEAVES-1];
@@ -31,7 +38,7 @@ module nt_egress_bank_arb
 
   for (genvar leaf = 0; leaf < LEAVES; leaf++) begin : g_leaf
     if (leaf < NUM_READERS) begin : g_used
-      assign node_valid[LEAVES-1+leaf] = req_valid[leaf] && enable;
+      assign node_valid[LEAVES-1+leaf] = eligible[leaf] && enable;
       assign node_key[LEAVES-1+leaf] = req_key[leaf];
       assign node_cell[LEAVES-1+leaf] = req_cell[leaf];
       assign node_copies[LEAVES-1+leaf] = req_copies[leaf];
@@ -60,7 +67,7 @@ module nt_egress_bank_arb
 
   always_comb begin
     for (int r = 0; r < NUM_READERS; r++) begin
-      grant[r] = node_valid[0] && req_valid[r] && req_cell[r] == win_cell;
+      grant[r] = node_valid[0] && eligible[r] && req_cell[r] == win_cell;
     end
   end
 

@@ -2,8 +2,9 @@ interface nt_egress_channel_if;
   import nt_pkg::*;
   import nt_sched_pkg::*;
 
-  // frames handed to the reader
+  // frames handed to the reader, and the descriptors of lapsed picks
   logic                                     load;
+  logic                                     peek;
   desc_t                                    desc;
   logic       [     DESC_W-1:0]             index;
   tclass_t                                  tclass;
@@ -40,13 +41,13 @@ interface nt_egress_channel_if;
   time_left_t [NUM_CLASSES-1:0]             gate_close;
 
   modport dest(
-      output load, desc, index, tclass, discard, fresh, return_done, gate_open, gate_close,
+      output load, peek, desc, index, tclass, discard, fresh, return_done, gate_open, gate_close,
       input want_frame, want_discard, take_pick, withdrawing, start_valid, start_index,
       return_valid, return_frames, return_class, return_index, return_length, head_class, sending,
       held, beat_taken, beat_sop, beat_eop, beat_bytes
   );
   modport channel(
-      input load, desc, index, tclass, discard, fresh, return_done, gate_open, gate_close,
+      input load, peek, desc, index, tclass, discard, fresh, return_done, gate_open, gate_close,
       output want_frame, want_discard, take_pick, withdrawing, start_valid, start_index,
       return_valid, return_frames, return_class, return_index, return_length, head_class, sending,
       held, beat_taken, beat_sop, beat_eop, beat_bytes

@@ -41,6 +41,7 @@ module nt_egress_dest
 
   // scheduler handoff
   logic    [            1:0]             sched_load;
+  logic    [            1:0]             sched_peek;
   desc_t                                 sched_desc;
   logic    [     DESC_W-1:0]             sched_index;
   tclass_t                               sched_class;
@@ -52,7 +53,7 @@ module nt_egress_dest
   if (DEST == HOST_PORT) begin : g_host
     logic unused_load;
 
-    assign unused_load = sched_load[1];
+    assign unused_load = ^{sched_load[1], sched_peek[1]};
     assign dest_want_frame   = {1'b0, express.want_frame};
     assign dest_want_discard = {1'b0, express.want_discard};
     assign dest_take_pick    = {1'b0, express.take_pick};
@@ -63,6 +64,7 @@ module nt_egress_dest
     assign express.return_done = return_apply;
 
     assign express.load = sched_load[0];
+    assign express.peek = sched_peek[0];
     assign express.desc = sched_desc;
     assign express.index = sched_index;
     assign express.tclass = sched_class;
@@ -82,12 +84,14 @@ module nt_egress_dest
     assign preemptable.return_done = return_apply && return_second;
 
     assign express.load = sched_load[0];
+    assign express.peek = sched_peek[0];
     assign express.desc = sched_desc;
     assign express.index = sched_index;
     assign express.tclass = sched_class;
     assign express.discard = sched_discard;
     assign express.fresh = enq_fresh;
     assign preemptable.load = sched_load[1];
+    assign preemptable.peek = sched_peek[1];
     assign preemptable.desc = sched_desc;
     assign preemptable.index = sched_index;
     assign preemptable.tclass = sched_class;
@@ -269,6 +273,7 @@ module nt_egress_dest
       .flushing           (dest_withdrawing),
       .return_busy        (return_busy),
       .load               (sched_load),
+      .peek               (sched_peek),
       .load_desc          (sched_desc),
       .load_class         (sched_class),
       .load_discard       (sched_discard),

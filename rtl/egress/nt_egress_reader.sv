@@ -17,6 +17,7 @@ module nt_egress_reader
 
     // scheduler
     input  logic    load,
+    input  logic    peek,
     input  desc_t   load_desc,
     input  logic    [DESC_W-1:0] load_index,
     input  tclass_t load_class,
@@ -32,6 +33,7 @@ module nt_egress_reader
     output cell_t [NUM_BANKS-1:0]                req_cell,
     output logic  [NUM_BANKS-1:0][    KEY_W-1:0] req_key,
     output logic  [          3:0]                req_copies,
+    output logic                                 req_discard,
     input  logic  [NUM_BANKS-1:0]                grant,
     input  logic  [NUM_BANKS-1:0]                rsp_hit,
     input  logic  [NUM_BANKS-1:0][CELL_BITS-1:0] rsp_data,
@@ -141,11 +143,13 @@ module nt_egress_reader
 
   // The next descriptor may land while the last reads of the frame before are still in flight,
   // since every read carries its own slot and discard flag to its response. It is chosen no
-  // earlier than four cells before the end of the frame on the wire, and the choice takes effect
-  // only in a cycle in which that frame has started or its MAC takes its sop beat, so the reader
-  // never holds two frames that have not started. While the frame waits for its MAC the reader
-  // asks in every cycle, and the scheduler's pick of that cycle lapses unless the sop beat is
-  // taken in it.
+  // earlier than four cells before the end of the frame ahead, and the choice takes effect only in
+  // a cycle in which that frame has started or its MAC takes its sop beat, so a frame of up to
+  // four cells is followed at its start. The reader asks in every cycle until then, from the cycle
+  // the head frame's reads are granted, and the scheduler's pick of each such cycle lapses but
+  // shows its descriptor (peek). The reader reads the peeked frame's cells ahead as a frame that
+  // has not been taken (spec), keeps them when the pick at the start takes the same frame, and
+  // drops them when it takes another.
   logic                             read_free;
   logic                             reads_left;
   logic                             head_ending;
@@ -153,6 +157,7 @@ module nt_egress_reader
   logic                             want_sure;
   logic                             want_sure_d;
   logic                             head_on_wire;
+  logic                             spec;
 
   assign read_free = !read_active || !reads_left;
   assign head_ending = frame_entry[0].base + SEQ_W'(frame_entry[0].desc.frame.cells) - oldest
@@ -160,10 +165,10 @@ module nt_egress_reader
   // A frame that has not started can still go back to its queue and would link to a discard popped
   // behind it, so a reader takes discards only while every frame it holds is on the wire.
   assign want_discard = read_free && (frame_count == 2'd0 || (frame_count == 2'd1 && head_on_wire));
-  assign want_frame = read_free
-      && (frame_count == 2'd0 || (frame_count == 2'd1 && in_frame && head_ending));
+  assign want_frame = spec
+      || (read_free && (frame_count == 2'd0 || (frame_count == 2'd1 && head_ending)));
   assign want_sure = read_free
-      && (frame_count == 2'd0 || (frame_count == 2'd1 && in_frame && head_ending && head_started));
+      && (frame_count == 2'd0 || (frame_count == 2'd1 && head_ending && head_started));
   assign take_pick = want_sure_d || head_started;
 
   always_ff @(posedge clk) begin
@@ -179,6 +184,33 @@ module nt_egress_reader
       want_sure_d <= 1'b0;
     end else begin
       want_sure_d <= want_sure;
+    end
+  end
+
+  // A frame read ahead is kept when the next pick or peek names it again, unless the head frame
+  // ends in that cycle. Otherwise it is dropped, and a frame picked or peeked in the same cycle
+  // takes its place in the ring.
+  logic take;
+  logic same_spec;
+  logic keep_spec;
+  logic drop;
+  logic new_frame;
+
+  assign take = load || peek;
+  assign same_spec = spec && load_index == frame_entry[1].index;
+  assign keep_spec = take && same_spec && !frame_done;
+  assign drop = spec && (frame_done || (take && !same_spec));
+  assign new_frame = take && !keep_spec;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || withdrawing) begin
+      spec <= 1'b0;
+    end else if (keep_spec) begin
+      spec <= !load;
+    end else if (new_frame && !load_discard) begin
+      spec <= peek;
+    end else if (drop) begin
+      spec <= 1'b0;
     end
   end
 
@@ -228,13 +260,14 @@ module nt_egress_reader
   assign withdrawing = withdraw_request && !head_on_wire;
   assign permit_hold = withdraw_request;
 
+  // a frame read ahead was never taken from its queue, so it does not go back
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       return_valid  <= 1'b0;
       return_frames <= '0;
     end else if (withdrawing) begin
       return_valid  <= 1'b1;
-      return_frames <= {frame_count == 2'd2, frame_count != 2'd0};
+      return_frames <= {frame_count == 2'd2 && !spec, frame_count != 2'd0};
     end else if (return_done) begin
       return_valid <= 1'b0;
     end
@@ -258,9 +291,25 @@ module nt_egress_reader
     return slot - first;
   endfunction
 
+  // ring cells of the frame read ahead, which follow the head frame's at most four
+  logic [SEQ_W-1:0]  behind_from;
+  logic [SLOT_W-1:0] behind_slot;
+  logic              read_behind;
+
+  assign behind_from = frame_entry[1].base - oldest;
+  assign behind_slot = slot_add(oldest_slot, behind_from[SLOT_W-1:0]);
+  assign read_behind = read_base == frame_entry[1].base;
+
+  // a frame taken in the cycle one is dropped starts at the dropped frame's first cell
+  logic [SEQ_W-1:0]  load_base;
+  logic [SLOT_W-1:0] load_slot;
+
+  assign load_base = drop ? frame_entry[1].base : alloc_seq;
+  assign load_slot = drop ? behind_slot : alloc_slot;
+
   // requests
   logic [  NUM_BANKS-1:0] rsp_taken;
-  logic [            1:0] words_in_cell;
+  logic [            2:0] words_in_cell;
 
   // Only the first five ring cells from the one on the wire carry a deadline, from the cycle the
   // frame's sop is loaded; all other requests follow them in the same order of words ahead. While a
@@ -294,7 +343,31 @@ module nt_egress_reader
 
   assign rsp_arrive = rsp_hit & in_flight;
   assign rsp_taken = rsp_arrive & ~in_flight_stale;
-  assign words_in_cell = in_frame ? word_index[1:0] : 2'd0;
+
+  // reads of frames handed back or dropped, from the cycle they go
+  logic [NUM_BANKS-1:0] in_flight_behind;
+  logic [NUM_BANKS-1:0] going_stale;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_behind
+    assign in_flight_behind[b] = SEQ_W'(slot_age(in_flight_slot[b], oldest_slot)) >= behind_from;
+    assign going_stale[b] = withdrawing ? (grant[b] && !read_discard)
+        || (in_flight[b] && !rsp_arrive[b] && !in_flight_discard[b])
+        : drop && ((grant[b] && read_behind)
+        || (in_flight[b] && !rsp_arrive[b] && in_flight_behind[b]));
+  end
+
+  // Words the editor has taken since the oldest ring cell. The oldest cell moves a cycle after the
+  // word index enters the next cell, and in that cycle the index stands at the next cell's first
+  // word, so the count is 4 there rather than 0.
+  logic [WORD_INDEX_W-3:0] consumed_before;
+  logic                    cell_entered;
+
+  always_ff @(posedge clk) begin
+    consumed_before <= word_index[WORD_INDEX_W-1:2];
+  end
+
+  assign cell_entered = in_frame && word_index[WORD_INDEX_W-1:2] != consumed_before;
+  assign words_in_cell = !in_frame ? 3'd0 : {cell_entered, word_index[1:0]};
 
   // Ring slot of each read in flight, and the reads that land there. The response is taken in
   // only after the slot select, which keeps it off the select on its way to the start threshold.
@@ -320,6 +393,7 @@ module nt_egress_reader
   assign pop_demand = head_pop && (in_frame || read_base == frame_entry[0].base);
   assign pop_started = in_frame && head_pop;
   assign req_copies = read_copies;
+  assign req_discard = read_discard;
 
   logic [NUM_BANKS-1:0]      cells_left;
   logic [NUM_BANKS-1:0]      bank_free;
@@ -331,7 +405,7 @@ module nt_egress_reader
   logic                      start_urgent;
 
   assign reads_left = cells_left != '0;
-  assign start_words = start_words_ahead - {3'b000, words_in_cell} - {4'b0000, pop_started};
+  assign start_words = start_words_ahead - {2'b00, words_in_cell} - {4'b0000, pop_started};
   assign start_urgent = sending && start_distance < SEQ_W'(URGENT_CELLS);
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_request
@@ -339,7 +413,7 @@ module nt_egress_reader
     logic             urgent;
 
     assign distance = read_distance[b];
-    assign words_ahead[b] = read_words[b] - {3'b000, words_in_cell} - {4'b0000, pop_demand};
+    assign words_ahead[b] = read_words[b] - {2'b00, words_in_cell} - {4'b0000, pop_demand};
 
     // start cells ranked by the frame's first word, the last cell by its end and never below zero
     assign start_cell[b] = next_cell[b] < (FRAME_CELLS_W + 1)'(NUM_BANKS);
@@ -405,29 +479,32 @@ module nt_egress_reader
       finish_due <= 1'b0;
       read_finish <= 1'b0;
     end else begin
-      finish_due <= reads_granted;
-      read_finish <= finish_due && !(withdrawing && !finish_discard);
-      if (load) begin
+      // the reads of a dropped frame are never finished
+      finish_due <= reads_granted && !drop;
+      read_finish <= finish_due && !(withdrawing && !finish_discard) && !drop;
+      if (new_frame) begin
         first_age <= '0;
       end else if (first_age != '1) begin
         first_age <= first_age + 1'b1;
       end
-      if (load) begin
+      if (new_frame) begin
         read_active  <= 1'b1;
         read_discard <= load_discard;
         read_fresh   <= load_fresh && !load_discard;
-        // the next frame's cells follow this one's in the ring
-        if (!load_discard) begin
-          alloc_seq  <= alloc_seq + SEQ_W'(load_desc.frame.cells);
-          alloc_slot <= slot_add(alloc_slot, load_desc.frame.cells[SLOT_W-1:0]);
-        end
-      end else if (reads_granted || (withdrawing && !read_discard)) begin
+      end else if (reads_granted || (withdrawing && !read_discard) || (drop && read_behind)) begin
         read_active <= 1'b0;
       end
-      // a frame handed back takes its ring slots with it, and its later cells are read again
+      // The next frame's cells follow this one's in the ring. A frame handed back or dropped takes
+      // its ring slots with it.
       if (withdrawing) begin
         alloc_seq  <= oldest;
         alloc_slot <= oldest_slot;
+      end else if (new_frame && !load_discard) begin
+        alloc_seq  <= load_base + SEQ_W'(load_desc.frame.cells);
+        alloc_slot <= slot_add(load_slot, load_desc.frame.cells[SLOT_W-1:0]);
+      end else if (drop) begin
+        alloc_seq  <= frame_entry[1].base;
+        alloc_slot <= behind_slot;
       end
       for (int b = 0; b < NUM_BANKS; b++) begin
         if (grant[b]) begin
@@ -435,8 +512,7 @@ module nt_egress_reader
         end else if (rsp_arrive[b]) begin
           in_flight[b] <= 1'b0;
         end
-        if (withdrawing && ((grant[b] && !read_discard)
-            || (in_flight[b] && !rsp_arrive[b] && !in_flight_discard[b]))) begin
+        if (going_stale[b]) begin
           in_flight_stale[b] <= 1'b1;
         end else if (grant[b] || rsp_arrive[b]) begin
           in_flight_stale[b] <= 1'b0;
@@ -452,22 +528,22 @@ module nt_egress_reader
       finish_class <= read_class;
       finish_cells <= read_cells;
     end
-    if (load) begin
+    if (new_frame) begin
       read_class <= load_class;
       read_cells <= load_desc.frame.cells;
       read_last_cell <= load_desc.frame.cells - 1'b1;
       read_last_short <= missing_words(load_desc.length[4:0]);
-      read_base <= alloc_seq;
+      read_base <= load_base;
       read_copies <= load_desc.copies;
     end
     for (int b = 0; b < NUM_BANKS; b++) begin
-      if (load) begin
+      if (new_frame) begin
         next_cell[b] <= (FRAME_CELLS_W + 1)'(bank_offset(
             NB_W'(b), load_desc.frame.first_bank[NB_W-1:0]
         ));
         next_addr[b] <= load_desc.frame.first_cell[b];
         next_slot[b] <= slot_add(
-            alloc_slot, SLOT_W'(bank_offset(NB_W'(b), load_desc.frame.first_bank[NB_W-1:0]))
+            load_slot, SLOT_W'(bank_offset(NB_W'(b), load_desc.frame.first_bank[NB_W-1:0]))
         );
       end else if (grant[b]) begin
         next_cell[b] <= next_cell[b] + (FRAME_CELLS_W + 1)'(NUM_BANKS);
@@ -480,18 +556,26 @@ module nt_egress_reader
         in_flight_link[b] <= next_cell[b] + (FRAME_CELLS_W + 1)'(NUM_BANKS) < {1'b0, read_cells};
         in_flight_discard[b] <= read_discard;
       end
-      if (rsp_taken[b] && in_flight_link[b]) begin
+      // a stale read names no further cell, so a frame picked again can be handed over at once
+      if (going_stale[b]) begin
+        in_flight_link[b] <= 1'b0;
+      end
+      // the link of a dropped frame's response must not replace the first cell of the frame
+      // taken in its place
+      if (rsp_taken[b] && in_flight_link[b] && !new_frame) begin
         next_addr[b] <= rsp_link[b];
       end
     end
   end
 
   // frame list
-  logic frame_push;
-  logic push_head;
+  logic       frame_push;
+  logic       push_head;
+  logic [1:0] count_kept;
 
-  assign frame_push = load && !load_discard;
-  assign push_head = frame_count == 2'd0 || (frame_count == 2'd1 && frame_done);
+  assign frame_push = new_frame && !load_discard;
+  assign count_kept = frame_count - 2'(drop);
+  assign push_head = count_kept == 2'd0 || (count_kept == 2'd1 && frame_done);
   assign frame_valid = frame_count != 2'd0;
   assign frame_length = frame_entry[0].desc.length;
   assign frame_src_port = frame_entry[0].desc.src_port;
@@ -503,7 +587,7 @@ module nt_egress_reader
     if (!rst_n || withdrawing) begin
       frame_count <= '0;
     end else begin
-      frame_count <= frame_count + 2'(frame_push) - 2'(frame_done);
+      frame_count <= count_kept + 2'(frame_push) - 2'(frame_done);
     end
   end
 
@@ -513,9 +597,9 @@ module nt_egress_reader
     end
     if (frame_push) begin
       if (push_head) begin
-        frame_entry[0] <= '{desc: load_desc, index: load_index, tclass: load_class, base: alloc_seq};
+        frame_entry[0] <= '{desc: load_desc, index: load_index, tclass: load_class, base: load_base};
       end else begin
-        frame_entry[1] <= '{desc: load_desc, index: load_index, tclass: load_class, base: alloc_seq};
+        frame_entry[1] <= '{desc: load_desc, index: load_index, tclass: load_class, base: load_base};
       end
     end
   end
@@ -553,6 +637,12 @@ module nt_egress_reader
           read_done[0] <= 1'b0;
         end else begin
           read_done[1] <= 1'b0;
+        end
+      end
+      if (drop) begin
+        read_done[1] <= 1'b0;
+        if (frame_done) begin
+          read_done[0] <= 1'b0;
         end
       end
     end
@@ -620,6 +710,12 @@ module nt_egress_reader
       end
       if (withdrawing) begin
         slot_valid <= '0;
+      end else if (drop) begin
+        for (int s = 0; s < SLOTS; s++) begin
+          if (SEQ_W'(slot_age(SLOT_W'(s), oldest_slot)) >= behind_from) begin
+            slot_valid[s] <= 1'b0;
+          end
+        end
       end
     end
   end
@@ -646,10 +742,10 @@ module nt_egress_reader
 
   always_comb begin
     next_ahead_short = ahead_short;
-    if (load) begin
-      next_ahead_short = (frame_count == 2'd1 && !frame_done)
+    if (new_frame) begin
+      next_ahead_short = (count_kept == 2'd1 && !frame_done)
           ? missing_words(frame_entry[0].desc.length[4:0]) : 2'd0;
-    end else if (frame_done || withdrawing) begin
+    end else if (frame_done || withdrawing || drop) begin
       next_ahead_short = 2'd0;
     end
   end
@@ -680,7 +776,7 @@ module nt_egress_reader
     logic [      2:0] next_cells;
     logic [      2:0] next_less;
 
-    assign load_position = alloc_seq + SEQ_W'(bank_offset(
+    assign load_position = load_base + SEQ_W'(bank_offset(
         NB_W'(b), load_desc.frame.first_bank[NB_W-1:0]
     ));
     assign load_distance = load_position - next_oldest;
@@ -691,7 +787,7 @@ module nt_egress_reader
     assign granted_less = kept_less + 3'(NUM_BANKS);
 
     always_comb begin
-      if (load) begin
+      if (new_frame) begin
         next_cells = load_distance[2:0];
         next_less  = load_less;
       end else if (grant[b]) begin
@@ -704,7 +800,7 @@ module nt_egress_reader
     end
 
     always_ff @(posedge clk) begin
-      if (load) begin
+      if (new_frame) begin
         read_distance[b] <= load_distance;
       end else if (grant[b]) begin
         read_distance[b] <= granted_distance;
@@ -720,9 +816,9 @@ module nt_egress_reader
   logic [      2:0] next_start_less;
 
   always_comb begin
-    if (load) begin
-      next_start_distance = alloc_seq - next_oldest;
-      next_start_less = 3'(alloc_seq + ~next_oldest);
+    if (new_frame) begin
+      next_start_distance = load_base - next_oldest;
+      next_start_less = 3'(load_base + ~next_oldest);
     end else begin
       next_start_distance = start_distance - released;
       next_start_less = 3'(start_distance + ~released);

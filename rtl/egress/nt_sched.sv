@@ -22,6 +22,7 @@ module nt_sched
     input  logic    [            1:0] flushing,
     input  logic                      return_busy,
     output logic    [            1:0] load,
+    output logic    [            1:0] peek,
     output desc_t                     load_desc,
     output tclass_t                   load_class,
     output logic                      load_discard,
@@ -62,9 +63,12 @@ module nt_sched
   // again. A reader whose pick took effect still shows its request until the load lands. A
   // reader that is handing its frames back takes nothing, and while the frames go back to the
   // queue no class is picked, so that every pick sees the heads they restore.
+  // A pick that lapses still shows its descriptor to the reader (peek), which reads the frame's
+  // cells ahead and keeps them if the pick at the start takes the same frame.
   logic [1:0] committed;
 
   assign committed = picked & ~flushing & ({2{load_discard}} | take_pick);
+  assign peek = picked & ~flushing & ~committed;
   assign pop_commit = committed != '0;
   assign can_take = (link_fault ? want_discard : want_frame) & ~committed
       & {2{tx_enable && !return_busy}};

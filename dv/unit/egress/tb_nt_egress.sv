@@ -27,8 +27,6 @@ module tb_nt_egress;
   localparam int IDLE_WAIT = 24;
   // frames a port queues for each size of the strip scenario
   localparam int STRIP_FRAMES = 40;
-  // frames picked behind only at their start
-  localparam int SHORT_FRAME_CELLS = 4;
   // frames a line queues in each round of the third-cell, boundary and pop gap scenarios, and
   // fresh frames sent to the idle port in each pop gap round
   localparam int THIRD_FRAMES = 8;
@@ -248,8 +246,6 @@ module tb_nt_egress;
   bit          strip_all;
   bit          rtag_kept;
   int unsigned stripped_measured;
-  int unsigned stripped_allowed;
-  bit          strip_allowance = 1'b1;
   bit          stack_test;
   bit          stack_rtag_in;
   bit          stack_insert;
@@ -479,6 +475,8 @@ module tb_nt_egress;
   int unsigned third_at_limit    [2];
   int unsigned last_grants;
   int          last_fewest_rank;
+  int unsigned next_grants;
+  int          next_fewest_rank;
 
   function automatic void clear_read_figures();
     for (int p = 0; p < 2; p++) begin
@@ -488,21 +486,24 @@ module tb_nt_egress;
     end
     last_grants = 0;
     last_fewest_rank = NO_FIGURE;
+    next_grants = 0;
+    next_fewest_rank = NO_FIGURE;
   endfunction
 
   for (genvar r = 0; r < NUM_CHANNELS; r++) begin : g_read_figures
     always @(posedge clk) begin
       if (rst_n) begin
         for (int b = 0; b < NUM_BANKS; b++) begin
-          if (dut.g_channel[r].u_channel.u_reader.grant[b]
-              && !dut.g_channel[r].u_channel.u_reader.read_discard
+          if (dut.g_channel[r].u_channel.u_reader.grant[b] && !dut.g_channel[r].u_channel.u_reader.read_discard
               && dut.g_channel[r].u_channel.u_reader.frame_count != 2'd0
-              && dut.g_channel[r].u_channel.u_reader.read_base
-                  == dut.g_channel[r].u_channel.u_reader.frame_entry[0].base
+              && dut.g_channel[r].u_channel.u_reader.read_base == dut.g_channel[r].u_channel.u_reader.frame_entry[0].base
               && dut.g_channel[r].u_channel.u_reader.req_key[b][KEY_W-1-:2] == 2'b01) begin
             automatic int popped = int'(dut.g_channel[r].u_channel.u_reader.head_pop);
-            automatic int need = 4 * int'(dut.g_channel[r].u_channel.u_reader.read_distance[b])
-                - int'(dut.g_channel[r].u_channel.u_reader.word_index[1:0]) - popped;
+            automatic int need = 4 * int'(8'(dut.g_channel[r].u_channel.u_reader.read_base
+                + dut.g_channel[r].u_channel.u_reader.next_cell[b]
+                - dut.g_channel[r].u_channel.u_reader.frame_entry[0].base))
+                - (dut.g_channel[r].u_channel.in_frame ? int'(dut.g_channel[r].u_channel.u_reader.word_index) : 0)
+                - popped;
             automatic int rank = int'(dut.g_channel[r].u_channel.u_reader.req_key[b][KEY_W-3:1]);
             if (dut.g_channel[r].u_channel.u_reader.next_cell[b] == 2) begin
               third_grants[popped]++;
@@ -514,6 +515,16 @@ module tb_nt_egress;
               last_grants++;
               if (rank < last_fewest_rank) last_fewest_rank = rank;
             end
+          end
+          // the first cells of the frame behind one that its MAC is sending
+          if (dut.g_channel[r].u_channel.u_reader.grant[b] && !dut.g_channel[r].u_channel.u_reader.read_discard
+              && dut.g_channel[r].u_channel.u_reader.frame_count != 2'd0
+              && dut.g_channel[r].u_channel.u_reader.read_base != dut.g_channel[r].u_channel.u_reader.frame_entry[0].base
+              && dut.g_channel[r].u_channel.u_reader.start_cell[b] && dut.g_channel[r].u_channel.in_frame
+              && !dut.g_channel[r].u_channel.held) begin
+            automatic int rank = int'(dut.g_channel[r].u_channel.u_reader.req_key[b][KEY_W-3:1]);
+            next_grants++;
+            if (rank < next_fewest_rank) next_fewest_rank = rank;
           end
         end
       end
@@ -532,6 +543,9 @@ module tb_nt_egress;
     $display(
         "%s: last cells %0d urgent grants, fewest rank %s (%0d leaves a stripped frame a cycle)",
         name, last_grants, figure(last_fewest_rank), MIN_WORDS_AHEAD);
+    $display(
+        "%s: first cells of the next frame %0d grants while the frame ahead is sent, fewest rank %s (%0d leaves a stripped frame a cycle)",
+        name, next_grants, figure(next_fewest_rank), MIN_WORDS_AHEAD);
   endfunction
 
   // collection and checks
@@ -548,7 +562,6 @@ module tb_nt_egress;
   bit              [NUM_CHANNELS-1:0] gap_armed;
   longint unsigned                    gap_eop      [NUM_CHANNELS];
   int unsigned                        gap_limit    [NUM_CHANNELS];
-  int unsigned                        gap_cells    [NUM_CHANNELS];
   int unsigned                        gap_count;
   int unsigned                        gap_late;
   int unsigned                        worst_gap;
@@ -736,7 +749,6 @@ module tb_nt_egress;
             copies_sent++;
             gap_armed[r] = check_gap && !allow_skips && next_waiting[r] && !frame_held[r];
             gap_eop[r]   = cycle;
-            gap_cells[r] = frames[current_id[r]].cells;
             gap_limit[r] = EOP_TO_SOP_LIMIT;
             if (expect_bytes[r].size() < MIN_FRAME_BYTES) begin
               gap_limit[r] += (MIN_FRAME_BYTES - 1) / WORD_BYTES
@@ -782,13 +794,6 @@ module tb_nt_egress;
               && !next_edit.rtag_insert[channel_dest(r)] && next_edit.rtag_strip[channel_dest(r)];
           gap_armed[r] = 1'b0;
           if (stripped) stripped_measured++;
-          // A stripped frame behind a frame of up to four cells, which is picked only once that
-          // frame starts, can be a cycle late (known issues, Transmit gap after a short last
-          // cell); the strip and third-cell scenarios hold it to the plain limit.
-          if (stripped && strip_allowance && gap_cells[r] <= SHORT_FRAME_CELLS) begin
-            gap_limit[r] += 1;
-            stripped_allowed++;
-          end
           gap_count++;
           // measured from the MAC's last slot, after any padding
           if (gap + EOP_TO_SOP_LIMIT - gap_limit[r] > worst_gap) begin
@@ -1171,6 +1176,7 @@ module tb_nt_egress;
   // full load on every reader at once: each port's express and preemptable MAC and the host
   task automatic scenario_full_load();
     configure(1'b0);
+    clear_defer_figures();
     for (int q = 0; q < NUM_PORTS; q++) cfg.port[q].preemptable_classes = 8'h0F;
     for (int n = 0; n < RANDOM_FRAMES / 2; n++) begin
       new_and_enqueue($urandom_range(1) == 1 ? 2044 : $urandom_range(60, 200), $urandom_range(
@@ -1179,6 +1185,7 @@ module tb_nt_egress;
     drain("full load", 1'b0);
     $display("full load: %0d frames, %0d underruns, worst wait of a sending reader %0d cycles",
              RANDOM_FRAMES / 2, underruns, worst_urgent_wait);
+    report_defer_figures("full load");
   endtask
 
   // every destination holds a queue of back-to-back frames, first of every length up to 260
@@ -1188,6 +1195,8 @@ module tb_nt_egress;
     int unsigned lengths[$];
     int unsigned gaps_before = gap_count;
     configure(1'b0);
+    clear_defer_figures();
+    clear_read_figures();
     for (int length = 60; length <= 260; length++) lengths.push_back(length);
     for (int length = 261; length <= 2044; length += 23) lengths.push_back(length);
     for (int round = 0; round < 2; round++) begin
@@ -1209,6 +1218,8 @@ module tb_nt_egress;
         "line rate: %0d frames, %0d queued frames after an eop, worst eop to sop %0d cycles (limit %0d), %0d late",
         2 * lengths.size() * (NUM_PORTS + 1), gap_count - gaps_before, worst_gap, EOP_TO_SOP_LIMIT,
         gap_late);
+    report_read_figures("line rate");
+    report_defer_figures("line rate");
   endtask
 
   // Every frame has its R-TAG stripped, with random VLAN edits, queued on every port and then
@@ -1220,8 +1231,8 @@ module tb_nt_egress;
     int unsigned late_before = gap_late;
     int unsigned underruns_before = underruns;
     configure(1'b0);
+    clear_read_figures();
     strip_all = 1'b1;
-    strip_allowance = 1'b0;
     for (int size = 0; size < 5; size++) begin
       for (int q = 0; q < MAX_DEST; q++) cfg.port[q].tx_enable = 1'b0;
       for (int n = 0; n < STRIP_FRAMES; n++) begin
@@ -1235,11 +1246,11 @@ module tb_nt_egress;
       drain("strip rate", 1'b0);
     end
     strip_all = 1'b0;
-    strip_allowance = 1'b1;
     $display(
         "strip rate: %0d frames stripped, %0d queued frames after an eop, %0d late, %0d underruns",
         5 * STRIP_FRAMES * NUM_PORTS, gap_count - gaps_before, gap_late - late_before,
         underruns - underruns_before);
+    report_read_figures("strip rate");
   endtask
 
   // An S-tag, a C-tag and an R-TAG received and a C-tag pushed on every port: the R-TAG behind
@@ -1265,6 +1276,7 @@ module tb_nt_egress;
     int unsigned sent_before;
     int unsigned expect_drops[MAX_DEST];
     configure(1'b1);
+    clear_defer_figures();
     allow_skips = 1'b1;
     for (int q = 0; q < MAX_DEST; q++) begin
       drop_events[q]  = 0;
@@ -1334,6 +1346,7 @@ module tb_nt_egress;
     allow_skips = 1'b0;
     $display("link fault: drops counted %0d on port 1, %0d on port 2, %0d on port 3",
              expect_drops[1], expect_drops[2], drop_events[3]);
+    report_defer_figures("link fault");
   endtask
 
   // transmit disabled: a queue fills to all 2,048 descriptors and desc_avail falls at three
@@ -1404,7 +1417,6 @@ module tb_nt_egress;
     configure(1'b0);
     clear_read_figures();
     rtag_kept = !mixed;
-    strip_allowance = 1'b0;
     for (int popped = 0; popped < 2; popped++) begin
       force_pop = popped[0];
       for (int words = 1; words <= CELL_BYTES / WORD_BYTES; words++) begin
@@ -1425,7 +1437,6 @@ module tb_nt_egress;
     end
     force_pop = 1'b0;
     rtag_kept = 1'b0;
-    strip_allowance = 1'b1;
     report_read_figures(name);
   endtask
 
@@ -1592,11 +1603,11 @@ module tb_nt_egress;
     if (scenario == "all" || scenario == "boundary") scenario_boundary();
     if (scenario == "all" || scenario == "popgap") scenario_pop_gap();
     if (scenario == "all" || scenario == "reset") scenario_reset();
+    report_defer_figures("last scenario");
 
     $display(
-        "eop to sop: %0d queued frames after an eop, worst %0d cycles (limit %0d, one more for %0d stripped frames behind frames of up to %0d cells), %0d of them stripped, %0d late",
-        gap_count, worst_gap, EOP_TO_SOP_LIMIT, stripped_allowed, SHORT_FRAME_CELLS,
-        stripped_measured, gap_late);
+        "eop to sop: %0d queued frames after an eop, worst %0d cycles (limit %0d), %0d of them stripped, %0d late",
+        gap_count, worst_gap, EOP_TO_SOP_LIMIT, stripped_measured, gap_late);
     if (errors != 0) $fatal(1, "tb_nt_egress: %0d errors", errors);
     $display(
         "tb_nt_egress: %0d ports, %0d copies enqueued, %0d sent, %0d credits, %0d cells freed, PASS",
@@ -1604,16 +1615,53 @@ module tb_nt_egress;
     $finish;
   end
 
-  // fill of the FIFOs of cells read before their frame started, printed at the finish
+  // fill of the FIFOs of cells read before their frame started, printed at the finish, and per
+  // scenario the fill, the longest wait of a FIFO head for its count and the cycles in which a
+  // sop beat met its start threshold but waited for room in its FIFO
   int unsigned defer_fill;
+  int unsigned defer_scenario_fill;
+  int unsigned head_wait_worst;
+  int unsigned room_wait_cycles;
 
   for (genvar r = 0; r < NUM_CHANNELS; r++) begin : g_defer_fill
+    int unsigned head_wait;
+
     always @(posedge clk) begin
       if (rst_n && 32'(dut.g_channel[r].u_channel.u_defer.count) > defer_fill) begin
         defer_fill = 32'(dut.g_channel[r].u_channel.u_defer.count);
       end
+      if (rst_n && 32'(dut.g_channel[r].u_channel.u_defer.count) > defer_scenario_fill) begin
+        defer_scenario_fill = 32'(dut.g_channel[r].u_channel.u_defer.count);
+      end
+      if (!rst_n || !dut.g_channel[r].u_channel.u_defer.head_valid || dut.g_channel[r].u_channel.u_defer.take) begin
+        head_wait <= 0;
+      end else begin
+        head_wait <= head_wait + 1;
+        if (head_wait + 1 > head_wait_worst) head_wait_worst = head_wait + 1;
+      end
+      if (rst_n && !dut.g_channel[r].u_channel.u_reader.defer_room && dut.g_channel[r].u_channel.u_reader.frame_valid
+          && !dut.g_channel[r].u_channel.in_frame
+          && dut.g_channel[r].u_channel.u_reader.oldest == dut.g_channel[r].u_channel.u_reader.head_base
+          && (dut.g_channel[r].u_channel.u_reader.start_needed & ~dut.g_channel[r].u_channel.u_reader.slot_valid
+          & (dut.g_channel[r].u_channel.u_reader.start_first | ~dut.g_channel[r].u_channel.u_reader.slot_in_flight))
+          == '0) begin
+        room_wait_cycles++;
+      end
     end
   end
+
+  function automatic void clear_defer_figures();
+    defer_scenario_fill = 0;
+    head_wait_worst = 0;
+    room_wait_cycles = 0;
+  endfunction
+
+  function automatic void report_defer_figures(string name);
+    $display(
+        "%s: deferred counts, FIFO fill at most %0d of 16, longest wait of a FIFO head %0d cycles, %0d cycles of a sop beat held for FIFO room",
+        name, defer_scenario_fill, head_wait_worst, room_wait_cycles);
+    clear_defer_figures();
+  endfunction
 
   final $display("deferred count FIFO fill at most %0d of 16", defer_fill);
 

@@ -1,6 +1,6 @@
 # the full-load, pop and strip scenarios run for several minutes on a loaded machine
 EGRESS_CHECKS = $(addprefix $(RTL_DIR)/check/nt_egress_,check.sv queue_check.sv read_check.sv \
-  count_check.sv reader_check.sv return_check.sv defer_check.sv bind.sv) $(addprefix $(RTL_DIR)/check/nt_,sched_check.sv \
+  count_check.sv reader_check.sv return_check.sv defer_check.sv defer_arb_check.sv bind.sv) $(addprefix $(RTL_DIR)/check/nt_,sched_check.sv \
   gate_check.sv sched_pick_check.sv sched_bind.sv)
 
 egress_TOP = tb_nt_egress
