@@ -358,15 +358,16 @@ module nt_egress_reader
 
   // Words the editor has taken since the oldest ring cell. The oldest cell moves a cycle after the
   // word index enters the next cell, and in that cycle the index stands at the next cell's first
-  // word, so the count is 4 there rather than 0.
-  logic [WORD_INDEX_W-3:0] consumed_before;
-  logic                    cell_entered;
+  // word, so the count is 4 there rather than 0. The index moves by one word at most, so it has
+  // entered a cell when it stands at the cell's first word and stood at a last word before.
+  logic last_word_before;
+  logic cell_entered;
 
   always_ff @(posedge clk) begin
-    consumed_before <= word_index[WORD_INDEX_W-1:2];
+    last_word_before <= word_index[1:0] == 2'd3;
   end
 
-  assign cell_entered = in_frame && word_index[WORD_INDEX_W-1:2] != consumed_before;
+  assign cell_entered = in_frame && last_word_before && word_index[1:0] == 2'd0;
   assign words_in_cell = !in_frame ? 3'd0 : {cell_entered, word_index[1:0]};
 
   // Ring slot of each read in flight, and the reads that land there. The response is taken in
