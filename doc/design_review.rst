@@ -141,13 +141,13 @@ These cases were found in the built design by reading it against the interface r
    * - D4
      - A class closes while its selected frame waits behind an express frame, and frames of an open class are queued behind it on the same MAC. The frame without its start permit keeps its first word, and the open-class frames wait for its next window.
      - high
-     - The sop beat offered without its permit is withdrawn in the next cycle, and the frame, with the frame picked behind it, goes back to the head of its class queue. Nothing of it is counted, freed or credited before its start, so its cells and multicast counts are unchanged, and its MAC picks again 3 cycles after the failure. The bound checkers follow the returned head's order and that no read of a frame counts before its start.
+     - The sop beat offered without its permit is withdrawn in the next cycle, and the frame, with the frame picked behind it, goes back to the head of its class queue, and a frame read ahead behind it is dropped, since it never left its queue. Nothing of it is counted, freed or credited before its start, so its cells and multicast counts are unchanged, and its MAC picks again 3 cycles after the failure. The bound checkers follow the returned head's order and that no read of a frame counts before its start.
      - ``sched_return`` (the S3 case with three class 1 frames and a later class 0 frame behind it, with and without preemption, the first class 1 frame 4 cycles after the later of the permit's fall and the line's last frame against 20, the class 0 frame first of its class in the next window); ``top_sched_permit`` (behind a 2,000-byte express frame and, with every class express, behind a class 0 frame on one MAC: the first class 1 frame at most 9 cycles after the later of the failed permit and the line frame's terminate against 24, the class 2 frame 11 cycles after its class reopens)
    * - D5
      - Every frame of a line-rate stream has its R-TAG stripped on its egress port. The R-TAG stage offers a stripped frame a cycle after the editor, so a frame offered at the reader's bound of 2 cycles after the MAC's last slot starts a cycle late.
      - medium
-     - The reader asks for its next frame in the cycle after its frame's last read is granted, and the next frame's first read of a bank follows the last read there in the cycle it returns, so the next frame's first cell is in the ring a cycle sooner. A last cell granted within its rank bound now leaves a stripped frame one cycle to spare, and the reader checker asserts that lead. The four-port three-cell frame keeps a shorter lead, listed in the known issues.
-     - ``egress`` and ``egress_4p`` under both simulators, with one cycle allowed only for a stripped frame behind a frame of up to four cells, ``egress_strip_4p`` under both (every frame stripped, no allowance, none late); ``top_line_rate_rtag`` (3,640 gaps averaging 11.97 bytes, none outside 9 to 15) and ``top_min_line_rate_rtag``; ``egress_strip`` under both simulators and the third-cell tests ``egress_third_4p`` and ``egress_third`` still meet a late sop, listed in the known issues
+     - The reader asks for its next frame in the cycle after its frame's last read is granted, and the next frame's first read of a bank follows the last read there in the cycle it returns, so the next frame's first cell is in the ring a cycle sooner. A last cell granted within its rank bound now leaves a stripped frame one cycle to spare, and the reader checker asserts that lead. Behind a frame of up to four cells, which is picked behind only at its start, the frame behind is read ahead from the descriptor of a lapsed pick and kept when the pick at the start takes it, and the words ahead count the editor's word index from the oldest ring cell in every cycle. The four-port three-cell frame keeps a shorter lead, and more than four lines whose next frames ask one bank for their first cells at once are not covered by the spare cycle, both listed in the known issues.
+     - ``egress``, ``egress_4p``, ``egress_strip``, ``egress_strip_4p``, ``egress_third`` and ``egress_third_4p`` under both simulators with no allowance for a stripped frame, none late, and the fewest rank of a next frame's first read at its grant 4 or more (a cycle to spare) in every scenario but ``egress_strip`` under Verilator, which granted one with a rank of 3 (on time, no cycle to spare); ``top_line_rate_rtag`` (3,640 gaps averaging 11.97 bytes, none outside 9 to 15) and ``top_min_line_rate_rtag``
    * - D6
      - The editor of a frame whose C-tag is popped needs every cell one beat before the words counted by the reader's rank, so in the four-port build an urgent read granted with exactly four words ahead lands a cycle late.
      - high

@@ -74,9 +74,7 @@ Weaknesses
    * - Proofs of the invariants
      - The invariants are proved at reduced sizes and widths, which each job takes by editing its own copy of the package: four cells a bank for the buffer's free list and for the read counts, two recovery functions with histories of 2 and 4 and sequence numbers of 3 and 4 bits, meter rates, bursts and lengths of 3 to 7 bits, two meters with 3-bit bursts for the forwarding, and two classes with four and eight descriptors for the class queues. At the design's widths the meter property was not decided in 10 minutes. The class queue is proved with its free list's outputs cut, and the free list on its own, each on the other's property (test plan, section Formal proofs). The class queue proof assumes that a reader takes a discard only while it holds no frame that has not started. Without that assumption a frame that a reader holds can keep a link to a discarded frame that has been freed, and handing it back then puts the freed descriptor back in its class. By reading the design, a reader could hold such a frame when a link fault began and then take discards, so the reader now asks for discards only while every frame it holds is on the wire (``want_discard``), which is what the proof assumes, and the assumption is not proved of the reader itself. A reader that holds an unstarted frame when the fault begins takes no discard until the link returns. Not proved: the order of one queue's frames through the egress reader, recovery with the match algorithm, the reset timer or the latent error test, and the meter's elapsed times. In simulation the recovery is checked frame by frame by its decision rules and by the forwarding of its state (``a_slot_on_latest``), not over a history.
    * - Transmit gap after a short last cell
-     - A reader asks for its next frame in the cycle after its frame's last read is granted, and the next frame's first read of a bank can follow the last read there in the cycle it returns, so the next frame's first cell is in the ring 7 cycles after that grant. A last cell granted with a rank of 4 or more therefore leaves a frame whose R-TAG is stripped one cycle to spare and any other frame two (unit document, section Transmit gap), and a last cell is urgent one cell sooner than other cells, which gives it a margin of 4 ranks in the eight-port build. The reader checker asserts the leads in every test (``last_read_in_time``, ``next_frame_in_time``). In the four-port build the last cell of a three-cell frame (65 to 96 bytes) needs the link of the first cell and becomes urgent in the cycle before the sop, with a slack of ``1 + n`` cycles against a worst wait of 4, so the checker holds that frame to leads 2 cycles shorter, which meet the MAC's earliest start only for a next frame that keeps its R-TAG. That lead leaves no cycle for a wait of the next frame's first reads. The third-cell scenario, in which every line sends three-cell frames back to back with their third cells on one bank, with random R-TAG edits and then with every R-TAG kept, meets the case: ``make test-egress_third`` is a known failure under both simulators, and ``make test-egress_third_4p`` under the default simulator. Under Verilator the same scenario passes in the coverage build, which CI runs, and stops on a sop 3 cycles after the eop (channel 4, cycle 40,309) in the build of ``make test SIM=verilator``, whose register start values differ, so it is listed as a known failure of the default simulator alone. At seed 1 the four-port test stops on a frame 3 cycles after the eop of a three-cell frame under both simulators (channel 4, a frame not stripped under the default simulator and a stripped one under Verilator), and the eight-port test on a stripped frame 3 cycles after the eop under both simulators (channel 8), where nine lines' next frames ask one bank for their first cells at once. In the four-port steady state, lines that end frames on a bank with a short last cell can pass a cell there three times, and a pass at a frame boundary is not covered by the four-port margins (section Urgent wait). A version of the egress block whose ``clear_done`` came one cycle later, which moves the unit test's traffic against its random start state, met the same late sop in ``make test-egress`` under Verilator (channel 14, cycle 531,700, a frame not stripped), so the main egress scenarios can meet it at other alignments too.
-   * - Line rate with R-TAG strip
-     - The R-TAG stage offers a frame whose R-TAG is stripped one cycle after the editor offers it, so such a frame meets the MAC's earliest start only when its first cell is in the ring by the cycle in which the MAC takes the eop beat of the frame before. Behind a last cell granted within its rank bound it has a cycle to spare (entry above). Behind a frame of up to four cells the pick waits for that frame's start, and the next frame's first reads can wait only one cycle for a stripped frame behind an 8-beat frame, which the first reads of other lines' next frames on the same bank can take at line rate. ``make test-egress_strip`` stops at seed 1 on a stripped frame 3 cycles after such a frame's eop under both simulators (channel 0, cycle 790, under the default simulator and channel 12, cycle 1,908, in the coverage build of Verilator), since initialization was shortened to 528 cycles and moved the traffic against the random start state; before, it stopped under Verilator alone (channel 4, cycle 17,240) and passed under the default simulator (1,560 frames). It is a known failure of both simulators, and ``make test-egress`` without an allowance stopped under the default simulator in the line-rate scenario on a stripped frame 3 cycles after the eop (channel 10, cycle 540,389). The egress testbench therefore allows a stripped frame behind a frame of up to four cells one cycle more outside the strip and third-cell scenarios. The strip scenario of the design before this version was not run under Verilator, so whether that case is new is not known. The case needs the pick of a frame behind a short frame before that frame's start, which the scheduling rule of the interface reference does not allow, or a shorter path from the pick to the first reads.
+     - A reader asks for its next frame in the cycle after its frame's last read is granted, and the next frame's first read of a bank can follow the last read there in the cycle it returns, so the next frame's first cell is in the ring 7 cycles after that grant. A last cell granted with a rank of 4 or more therefore leaves a frame whose R-TAG is stripped one cycle to spare and any other frame two (unit document, section Transmit gap), and a last cell is urgent one cell sooner than other cells, which gives it a margin of 4 ranks in the eight-port build. The reader checker asserts the leads in every test (``last_read_in_time``, ``next_frame_in_time``). Behind a frame of up to four cells, which is picked behind only at its start, the frame behind is read ahead from the peek of a lapsed pick, so in the eight-port build its first reads have 4 cycles behind an 8-beat frame to be granted with a cycle to spare for a stripped frame. The first 2 of those cycles are not urgent, because the frame ahead still waits for its MAC, so other lines' urgent reads go first, and by reasoning more than four lines whose next frames ask one bank for their first cells in the same cycles cannot all keep the spare cycle, and nine lines in step behind 8-beat frames on one bank could leave a stripped frame late. The spare cycle is measured, not asserted: the testbench reports the fewest rank of a next frame's first read at its grant, and a rank of 4 keeps it. Every scenario of ``make test-egress``, ``make test-egress_4p`` and the strip and third-cell tests kept it under the default simulator (fewest rank 4, in ``make test-egress_strip``), but under Verilator ``make test-egress_strip``, in which every line starts together and sends the same sizes, granted such a read with a rank of 3: the frame was on time with no cycle to spare, and no frame was late. In the four-port build the last cell of a three-cell frame (65 to 96 bytes) needs the link of the first cell and becomes urgent in the cycle before the sop, with a slack of ``1 + n`` cycles against a worst wait of 4, so the checker holds that frame to leads 2 cycles shorter, and the frame behind it is read ahead only once that cell is granted. In the four-port steady state, lines that end frames on a bank with a short last cell can pass a cell there three times, and a pass at a frame boundary is not covered by the four-port margins (section Urgent wait).
    * - Bank reads of a frame whose tag is popped
      - The editor of a frame whose C-tag is popped takes the low half of the next stored word with each beat, so it needs every cell one beat sooner than its stored words say. The reader counts the words of such a frame's own cells from the editor's need from its sop load and before it, and ``urgent_read_in_time`` checks every urgent grant of the head frame, from the cycle before its sop, against that need. In the four-port build a popped frame's third cell is asked for and urgent from the cycle before the sop with 8 words ahead of the editor's need, so five such requests meeting at one bank are served in exactly their 5 cycles, the last with 4 words ahead: in time, with no margin. No test has driven that grant to exactly 4 words ahead: over the pop scenario of ``make test-egress_4p`` (416 urgent grants of popped third cells) and the third-cell scenario the fewest was 6 and 7, under both simulators, with no underrun.
    * - Bank read wait in the four-port build
@@ -102,7 +100,7 @@ Weaknesses
    * - MAC merge unit testbench
      - The line model, the model transmitter and the delimiter table in the testbench were written by the designer of the sublayer, from the standard and the interface reference, not by a separate verifier. The preemption delay bound is measured, not asserted. The coverage of the MAC unit tests is in the coverage entry above.
    * - Egress frame return
-     - A frame offered without its start permit goes back to its queue (unit description Egress block, section Start permit). The cells it read before its start are counted and freed only when the editor releases them after the start, through a FIFO of 16 cells a channel that a bank drains in cycles whose read counts no reader. No bound is proved for that wait. The FIFO cannot overflow, because a frame's sop is loaded only while the FIFO holds at most 8 cells, but a channel whose FIFO stays above 8 would hold its next sop back. Under the light bank load of ``make test-sched`` and ``make test-sched_return`` a FIFO held at most 2 cells, but ``make test-egress_4p SIM=verilator`` filled one to all 16 and ``make test-egress SIM=verilator`` to 15, so a sop waited for room in their full-load scenarios. Both runs still passed with no underrun and every queued sop within its eop-to-sop limit (worst 1 and 2 cycles). Which scenario filled it was not traced. A bank serves the lowest channel first and gives discard reads the count slot before deferred counts. Serving deferred counts ahead of discard reads, or the channels in turn, would shorten the wait, and neither is built. These frees come up to about 32 cycles later than a count at the read would, which raises the buffer's pool and bank counts for that time. A frame that goes back is read again whole when it is picked again. After a change of ``PREEMPT_CLASSES`` a class is not picked for one reader while the other still holds a frame of it, so that a frame handed back never links to a frame the other reader has sent.
+     - A frame offered without its start permit goes back to its queue (unit description Egress block, section Start permit). The cells it read before its start are counted and freed only when the editor releases them after the start, through a FIFO of 16 cells a channel. A bank gives its free count slots, the cycles whose read counts no reader, to the channels' FIFO heads by turns and grants no discard read while a head of the bank waits, so a head is counted within ``NUM_CHANNELS`` free slots of its bank, which the bound checker asserts. How many cycles pass between free slots depends on the reads of frames on the wire, and no bound in cycles is asserted. The FIFO cannot overflow, because a frame's sop is loaded only while the FIFO holds at most 8 cells, but a channel whose FIFO stayed above 8 would hold its next sop back. Before the turns and the discard hold, ``make test-egress_4p SIM=verilator`` filled a FIFO to all 16 and ``make test-egress SIM=verilator`` to 15. The figures of the present design are in the unit document's results. These frees come later than a count at the read would, which raises the buffer's pool and bank counts for that time. A frame that goes back is read again whole when it is picked again, and a frame read ahead behind a short frame and then dropped, because the pick at the start took another frame, costs the bank reads it made. After a change of ``PREEMPT_CLASSES`` a class is not picked for one reader while the other still holds a frame of it, so that a frame handed back never links to a frame the other reader has sent.
    * - Gates enabled on an installed list
      - A write that sets ``GATE_ENABLE`` while a list is installed takes effect two cycles later. While the bit was clear every close time was never, so a frame that started just before then can still be on the line when the list's gates apply, and ``CNT_TX_OVERRUN`` counts it if its gate closes. The interface reference states this case and asks software to set the bit while the gated classes are idle. Found by reasoning, and no test makes the case. Before the first swap of a port, with the bit set, the swap's close applies as it does with a list running (``make test-sched``, scenario swap edge).
    * - Egress close time conservative

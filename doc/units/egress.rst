@@ -51,6 +51,9 @@ The egress block (``nt_egress``) holds the transmit queues of every destination,
    * - ``nt_egress_defer``
      - one a channel
      - FIFO of cells read before their frame started, counted once it has
+   * - ``nt_egress_defer_arb``
+     - one a bank
+     - the bank's free count slots for the channels' deferred counts, by turns, and the discard hold
    * - ``nt_egress_edit``
      - one a channel
      - VLAN push, pop and rewrite, beat sequencing, stream output register
@@ -85,9 +88,11 @@ Scheduling
 
 The scheduler of a network port serves two readers. The express reader takes the highest eligible class whose bit in ``PREEMPT_CLASSES`` is clear and the preemptable reader the highest whose bit is set. A class is eligible when it is non-empty, its gate is open, its head frame fits before the class's close time and, when it is shaped, its credit is zero or more. During a link fault every non-empty class is eligible, so the discard walk never waits for a gate. The host has only the express reader, which serves all eight classes. Class 7 is served first. A queue has one descriptor read port, so at most one reader of a destination is served a cycle, the express reader first.
 
-A reader asks for its next frame from the cycle after the last read of the frame it is sending is granted, once that frame has at most four cells left to send, which for a frame of four cells or fewer is its sop, and at once when it holds no frame. The frame's last responses can land after the next descriptor, because every read carries its own ring slot and discard flag to its response. The four-cell point is where a ring of five cells would have read the frame whole, so reading further ahead does not move the choice earlier. The frame is therefore chosen while the frame before it still streams, and back-to-back frames leave with no gap of the block's own.
+A reader asks for its next frame from the cycle after the last read of the frame ahead is granted, once that frame has at most four cells left to send, and at once when it holds no frame. A frame of four cells or fewer has at most four cells left from the start, so the reader asks as soon as it is the head frame and its reads are granted, whether or not it has started. The frame's last responses can land after the next descriptor, because every read carries its own ring slot and discard flag to its response. The four-cell point is where a ring of five cells would have read the frame whole, so reading further ahead does not move the choice earlier. The frame is therefore chosen while the frame before it still streams, and back-to-back frames leave with no gap of the block's own.
 
-A pick takes effect only in a cycle in which the frame ahead has started, that is in which its MAC takes the sop beat or has taken it before (``head_started``), so a reader never holds two frames that have not started. A short frame's sop beat is offered before its start, and the reader asks while it waits. The queue reads the head of the class picked in that cycle, and the pick takes effect in the next cycle (``pop_commit``) only when the MAC took the sop beat in the pick cycle (``take_pick``). Otherwise it lapses, the queue is left as it was, and the reader asks again. The pick is thus made in the cycle of the MAC's start, as a pick on the start itself would be, without the MAC's ready on the path into the queue's read address. The R-TAG stage takes the sop beat of a frame marked for strip a cycle before the MAC does, and such a frame counts as started from there, because a pick a cycle later left 16-byte gaps between 64-byte frames at line rate. Its MAC can still hold it after that, so a frame behind a short frame marked for strip can be picked before that frame starts. A frame enqueued after the pick waits for the frame taken, so a higher class can be passed by one frame of a lower class that has not started. A higher class that is waiting when the MAC takes the previous sop beat is never passed.
+A pick takes effect only in a cycle in which the frame ahead has started, that is in which its MAC takes the sop beat or has taken it before (``head_started``), so a reader never takes a second frame from its queue before the first has started. A short frame's sop beat is offered before its start, and the reader asks while it waits. The queue reads the head of the class picked in that cycle, and the pick takes effect in the next cycle (``pop_commit``) only when the MAC took the sop beat in the pick cycle (``take_pick``). Otherwise it lapses, the queue is left as it was, and the reader asks again. The pick is thus made in the cycle of the MAC's start, as a pick on the start itself would be, without the MAC's ready on the path into the queue's read address.
+
+A pick that lapses still hands its descriptor to the reader (``peek``), and the reader reads that frame's cells ahead, behind the head frame, as a frame not taken from its queue (``spec``). Each later peek or pick that names the same descriptor keeps those cells, and the pick that takes effect at the start turns the frame into an ordinary one. A peek or pick of another frame, because a higher class arrived or a class became eligible, drops the frame read ahead and reads the new one in its place, from the same ring cell, and the reader marks the dropped frame's reads in flight as stale. A frame read ahead that is still not taken when the head frame's eop beat is loaded, which happens only while the scheduler picks nothing (``TX_ENABLE`` clear, a link fault or a return of the other reader), is dropped too. Nothing of a frame read ahead is counted, and it never goes back to its queue, since it never left it. The frames that leave are therefore exactly those of a pick at the start, and the pick at the start finds the first reads of its frame already made when the order of the classes did not change. The R-TAG stage takes the sop beat of a frame marked for strip a cycle before the MAC does, and such a frame counts as started from there, because a pick a cycle later left 16-byte gaps between 64-byte frames at line rate. Its MAC can still hold it after that, so a frame behind a short frame marked for strip can be picked before that frame starts. A frame enqueued after the pick waits for the frame taken, so a higher class can be passed by one frame of a lower class that has not started. A higher class that is waiting when the MAC takes the previous sop beat is never passed.
 
 While a reader withdraws its frames or they wait to go back, the scheduler of that destination picks nothing, and a pick made in the cycle before the withdrawal lapses (section Start permit). A class is picked for one reader only while the other reader holds no frame of it. This matters only after a change of ``PREEMPT_CLASSES``, and it keeps a frame handed back from linking to a frame that the other reader has already sent.
 
@@ -116,7 +121,7 @@ Start permit
 
 A frame selected early can wait for the port's other MAC (review case S3) or for the frame ahead of it on its own MAC. The block therefore repeats the test on the sop beat it offers. ``nt_sched_track`` follows the class of every frame handed to a reader until its eop beat, and the permit ``start_ok`` of each channel is the offered class's gate state and the compare of ``ceil((M + 12) * 82 / 256)`` with the close time, M being the length in the sop beat's ``meta``. The MAC starts a frame only while the permit is high.
 
-A frame whose sop beat is offered with the permit low and not taken goes back to its queue, with the frame picked behind it if there is one. The failure is registered without the MAC's ready (``withdraw_request``), and in the next cycle the permit of the channel is held low so that the MAC cannot take the beat. A MAC that took the beat in the cycle of the failure has started the frame, and that cancels the request. At the end of that cycle the editor and the R-TAG stage drop the frame's beats and state, the reader empties its frame list and its ring, rolls its allocation back to the oldest ring cell, stops the read side unless it walks a discard, and marks the reads still in flight as stale, so their responses are dropped. A pick made in the cycle of the failure lapses. From the next cycle the reader offers its one or two frames (class, index and length) to the queue, which writes them back into their class heads in a cycle with no pop in flight (section Queues). In that cycle ``nt_sched_track`` removes their entries, which were the newest, so the shaper sees the class busy until the frames are queued again. With the queue idle the return takes effect 2 cycles after the failure, the scheduler picks again in the cycle after, and the next frame's sop beat is valid 7 cycles later, as on an idle line. Both readers of a port can give frames back at once, and the express reader's go first.
+A frame whose sop beat is offered with the permit low and not taken goes back to its queue, with the frame picked behind it if there is one. A frame read ahead behind it is dropped and not returned. The failure is registered without the MAC's ready (``withdraw_request``), and in the next cycle the permit of the channel is held low so that the MAC cannot take the beat. A MAC that took the beat in the cycle of the failure has started the frame, and that cancels the request. At the end of that cycle the editor and the R-TAG stage drop the frame's beats and state, the reader empties its frame list and its ring, rolls its allocation back to the oldest ring cell, stops the read side unless it walks a discard, and marks the reads still in flight as stale, so their responses are dropped. A pick made in the cycle of the failure lapses. From the next cycle the reader offers its one or two frames (class, index and length) to the queue, which writes them back into their class heads in a cycle with no pop in flight (section Queues). In that cycle ``nt_sched_track`` removes their entries, which were the newest, so the shaper sees the class busy until the frames are queued again. With the queue idle the return takes effect 2 cycles after the failure, the scheduler picks again in the cycle after, and the next frame's sop beat is valid 7 cycles later, as on an idle line. Both readers of a port can give frames back at once, and the express reader's go first.
 
 Nothing of a frame is counted before its start. A read counts toward its cell's copies only when its frame is the reader's head and its MAC has taken the sop beat (``read_counts``, from registers). The other reads of the frame are marked in their ring slots, and when the editor releases such a slot, which happens only after the start, the cell goes into the channel's ``nt_egress_defer`` FIFO and is counted later (section Multicast read counts). A frame that goes back releases no slot, so its cells stay allocated and its multicast counts unchanged, and when it is picked again every cell is read again. Its credit is sent when the frame has both started and been read whole, whichever comes last, and a discarded frame's credit when it has been read whole. A start credit that meets a discard's credit in one cycle waits one cycle.
 
@@ -200,7 +205,7 @@ The key is 8 bits: a bit that is set for the last two rows, a bit that is clear 
 
 A line is a network port's two MACs, or the host. It is idle once neither of its readers has held a frame in its editor for 16 cycles (``IDLE_CYCLES``). A frame is fresh when it was enqueued to an empty queue and its reader takes it two cycles later, which an idle reader always does. The block takes one enqueue a cycle, so the first-rank requests of different cells reach a bank at most one a cycle, and the copies of a multicast frame name the same cells, so one read serves them all. A frame that waited in its queue, for its gate or for ``TX_ENABLE``, is never fresh, so a burst of such frames starting together cannot hold back a fresh one.
 
-The words ahead of a cell are the frame's words still to be sent before the cell's first word. For readers that send one word a cycle this is the time left before the cell is needed, so the order is earliest deadline first. The editor of a frame whose tag is popped takes the low half of the next stored word with each beat from beat 1 on, so it needs each cell one beat before the cell's first word. Every words-ahead count of such a frame's own cells, from its sop load and before it, and of the next frame's cells while it is on the wire, is therefore one less (``pop_demand``). A request is urgent from the cycle its reader loads the sop beat, or from the cycle before when the first cell's response completes the start threshold in that cycle, and it stops being urgent in any cycle after one in which the MAC held a loaded beat inside the frame. Every reader whose request names the winner's cell in that cycle is served by the same read. The grant is registered, the bank sees the read in the next cycle and the response two cycles later, and the editor can load the cell's first word in the cycle after that, 4 cycles after the grant, so a read granted with 4 or more words ahead is in time.
+The words ahead of a cell are the frame's words still to be sent before the cell's first word, counted from the editor's word index. For readers that send one word a cycle this is the time left before the cell is needed, so the order is earliest deadline first. The oldest ring cell moves a cycle after the word index enters the next cell, so in that cycle the reader counts the 4 words of the cell just left as taken (``cell_entered``). Counted within the cell alone, every request of the reader ranked 4 words late for one cycle in four. The editor of a frame whose tag is popped takes the low half of the next stored word with each beat from beat 1 on, so it needs each cell one beat before the cell's first word. Every words-ahead count of such a frame's own cells, from its sop load and before it, and of the next frame's cells while it is on the wire, is therefore one less (``pop_demand``). A request is urgent from the cycle its reader loads the sop beat, or from the cycle before when the first cell's response completes the start threshold in that cycle, and it stops being urgent in any cycle after one in which the MAC held a loaded beat inside the frame. Every reader whose request names the winner's cell in that cycle is served by the same read. The grant is registered, the bank sees the read in the next cycle and the response two cycles later, and the editor can load the cell's first word in the cycle after that, 4 cycles after the grant, so a read granted with 4 or more words ahead is in time.
 
 The distance of each bank's next cell from the oldest cell of the ring is kept in a register (``read_distance``) that is loaded from the next cycle's values, with the grant only choosing between two sums. The key is therefore formed from registers by a 5-bit subtraction and the urgency terms, and the adders of the cell sequence are off the arbitration path. A second register (``start_distance``) keeps the distance of the frame's first cell in the same way. The words ahead of these cells, less the words that the last cell of the frame on the wire lacks when the reads are for the next frame (``ahead_short``), are registered beside them, so the key still starts with one 5-bit subtraction. Their behaviour is that of the sums they replace, and the bound checker asserts them equal in every cycle.
 
@@ -289,7 +294,7 @@ The last read of a frame frees its reader for the next frame. When that read is 
 
 While the MAC takes every beat of a frame that is not edited, the editor loads the eop beat in cycle D = g + W + n - 1, W being the words ahead at the grant and n the words of the last cell, and the MAC takes it in D + 1. The editor loads the next sop beat no earlier than D + 1, when its output register frees, and the sop is then valid at the MAC in D + 2, 1 cycle after the eop. A frame whose R-TAG is stripped reaches the MAC a cycle later, because the R-TAG stage offers it with its next beat, so it meets the MAC's earliest start only when its sop beat is loaded in D + 1, and any other frame when it is loaded by D + 2.
 
-Ranked as if its cell were full, a last cell granted with a rank of 4 or more has W + n of at least 8, so D is at least g + 7 and the next frame's first cell is in the ring by D. The first reads of a stripped frame then have one cycle to spare and those of any other frame two. A push ends the frame a word later in this count. A pop ends it a word sooner, because the editor takes half of the next stored word with each beat, and the words ahead of a popped frame are counted one less for that reason, so its last cell is ranked by its true end and keeps the same cycles. The next frame's first reads are ranked by one word fewer than the words to its first word, so one granted with a rank of 4 or more is in the ring by D, a cycle before a stripped frame needs it. Behind a frame of up to four cells, whose reads are all granted before its sop, the pick comes in the cycle its MAC takes the sop beat, or the R-TAG stage for a frame marked for strip, and the first reads are asked for 2 cycles after the pick with 5 words to the frame's first word, so behind an 8-beat frame they can wait one cycle for a stripped frame, more when the MAC pads the frame before.
+Ranked as if its cell were full, a last cell granted with a rank of 4 or more has W + n of at least 8, so D is at least g + 7 and the next frame's first cell is in the ring by D. The first reads of a stripped frame then have one cycle to spare and those of any other frame two. A push ends the frame a word later in this count. A pop ends it a word sooner, because the editor takes half of the next stored word with each beat, and the words ahead of a popped frame are counted one less for that reason, so its last cell is ranked by its true end and keeps the same cycles. The next frame's first reads are ranked by one word fewer than the words to its first word, so one granted with a rank of 4 or more is in the ring by D, a cycle before a stripped frame needs it. Behind a frame H of up to four cells the pick comes only at H's start, but the frame behind is read ahead from the peek (section Scheduling). In the eight-port build every cell of H is a first cell, granted by its sop, so the reader asks in the cycle after the eop beat of the frame before H is loaded (D' + 1), the peek lands in D' + 2 and the first reads are asked for in D' + 3. H's sop beat is loaded in D' + 1 and, after the MAC's gap, taken in D' + 4 at the earliest, so behind an 8-beat H (D = D' + 10) a first read granted by D' + 6 is in the ring a cycle before a stripped frame needs it. That leaves 4 cycles, against 2 when the reads waited for the pick at H's start, and one more for a frame that keeps its R-TAG. The first 2 of them are not urgent, because H's sop beat waits for its MAC, so they give way to every urgent read, and nine lines whose next frames ask one bank for their first cells in the same 4 cycles cannot all be served in them. In the four-port build H's third and fourth cells need a link and are asked for from the cycle before H's sop, so the peek waits for their grant. When the pick at H's start takes another frame than the one read ahead, its first reads come 2 cycles after the pick, as before.
 
 The reader checker asserts the reader's share of the rule. The frame's last read is granted at least 7 cycles before its eop beat is loaded (``last_read_in_time``, counted whether or not the next frame has been handed over since), and a reader that holds only the frame on the wire asks for its next frame at least 6 cycles before that load (``next_frame_in_time``). Both leads are shorter by the beats that a frame of fewer than 8 beats lacks, because the MAC pads it, and neither applies when the MAC held the frame or a discard walk was loaded during it. In the four-port build the last cell of a three-cell frame (65 to 96 bytes) becomes urgent at sop with a rank of ``4 + n`` and can be passed by the 4 other lines, so the checker holds that frame to leads 2 cycles shorter, enough for a frame that keeps its R-TAG. Whether a queued frame is popped at once, and whether its first reads wait, is checked by the testbench's eop-to-sop measure.
 
@@ -300,7 +305,7 @@ Multicast read counts
 
 A cell of a copy with ``copies`` equal to 1 is freed when that copy's read counts. For more copies, each bank has a count RAM of one 4-bit entry a cell (16,384 entries in the eight-port build, 32,768 in the four-port build) behind ``nt_ram_1r1w``. A counted read of such a cell reads the count in the cycle the bank sees the read, adds the number of counting readers the read served in the next cycle and writes the sum back, or zero when the sum equals ``copies``. That read frees the cell, and the free is pulsed with the read's response, so a cell is never freed before its data has left the bank. Two counts of one cell in consecutive cycles meet the RAM's old-data read, so the second takes the first one's sum from a forwarding register. A discarded copy's reads count like any others.
 
-A read counts only the readers whose frame had started at the grant (section Start permit). The cells that a frame read before its start reach the count through the channel's FIFO of 16 entries (``nt_egress_defer``), at most two a cycle as the editor releases them. Each bank takes one of them in a cycle whose bank read counts no reader and that follows no held bank cycle, the lowest channel first, so the count pipeline and the buffer's free port see at most one count a cycle, and the free port's slot after a held cycle stays free for a return. A frame's sop is loaded only while its channel's FIFO holds at most 8 entries, and a frame reads at most 8 cells before its start (the ring) and releases nothing else before the next sop, so the FIFO never overflows. Every cell is counted once for every copy, by a read or through the FIFO, so the counts and frees are those of a read-time count, and only a little later.
+A read counts only the readers whose frame had started at the grant (section Start permit). The cells that a frame read before its start reach the count through the channel's FIFO of 16 entries (``nt_egress_defer``), at most two a cycle as the editor releases them. A bank's count slot is free in a cycle whose bank read counts no reader and that follows no held bank cycle, so the count pipeline and the buffer's free port see at most one count a cycle, and the free port's slot after a held cycle stays free for a return. Every free slot of a bank goes to a FIFO head that names the bank, and the channels take them by turns (``nt_egress_defer_arb``): the channels after the one served last go first, the lower first. A FIFO head therefore waits for at most one count of every other channel and is counted within ``NUM_CHANNELS`` free slots of its bank (17, and 9 in the four-port build). A discard walk reads as fast as its bank allows and every discard read counts, so a bank grants no discard read in the cycle after one in which a FIFO head naming it was left waiting (``hold_discard``). The free slots are then taken from the deferred counts only by the reads of frames on the wire, which no line makes faster than it sends. A frame's sop is loaded only while its channel's FIFO holds at most 8 entries, and a frame reads at most 8 cells before its start (the ring) and releases nothing else before the next sop, so the FIFO never overflows. Every cell is counted once for every copy, by a read or through the FIFO, so the counts and frees are those of a read-time count, and only a little later. The bound checker asserts that a free slot is never left idle while a FIFO head names its bank, that a head is served within ``NUM_CHANNELS`` free slots (``served_by_turns``) and that no discard read is granted while the hold is set. The bound is in free slots, not cycles, because the reads of frames on the wire set how often a slot is free. The testbench measures the wait in cycles (section Verification).
 
 After reset every count RAM is cleared a row of its tiles at a time, so the same row of every 128-entry tile is written in one cycle (the ``write_all_tiles`` input of ``nt_ram_1r1w``). No bank read is granted until the clear ends, and ``clear_done`` rises after 128 cycles in every build, within the ``INIT_CYCLES`` figure of the interface reference.
 
@@ -340,7 +345,7 @@ The editor keeps one beat in its output register and loads the next beat in the 
 R-TAG stage
 ===========
 
-On every network channel ``nt_egress_rtag`` follows the editor. It inserts, rewrites or strips the R-TAG as the interface reference's section Frame replication and elimination states, from the insert and strip masks and the sequence number of the edit record. It looks for the R-TAG behind up to two tags, and behind a third when the editor pushed one, which it tells from the edit record as the editor does, so every R-TAG that the parser flagged is found whatever the tag edit. It adds no register to the stream, but a frame whose R-TAG is stripped leaves one cycle after the editor offers it, because each of its beats needs bytes of the next and the transparent clock stage takes the sop beat in the MAC's start cycle. The frame still meets the MAC's earliest start when the editor loads its sop beat in the cycle the MAC takes the eop beat of the frame before, and the reader has the frame's first cell in the ring by then with a cycle to spare behind a last cell granted within its bound (section Transmit gap). Behind a frame of up to four cells, which is picked behind only at its start, the first reads have one cycle to spare, so the testbench allows a stripped frame there one cycle more outside the strip and third-cell scenarios (known issues, Transmit gap after a short last cell). The host channel has no R-TAG stage. No stage of the egress path marks a frame bad, since an underrun shows as ``valid`` low, so the egress stream's ``err`` is held low. The unit description Frame replication and elimination, section Transmit stage, gives the data path.
+On every network channel ``nt_egress_rtag`` follows the editor. It inserts, rewrites or strips the R-TAG as the interface reference's section Frame replication and elimination states, from the insert and strip masks and the sequence number of the edit record. It looks for the R-TAG behind up to two tags, and behind a third when the editor pushed one, which it tells from the edit record as the editor does, so every R-TAG that the parser flagged is found whatever the tag edit. It adds no register to the stream, but a frame whose R-TAG is stripped leaves one cycle after the editor offers it, because each of its beats needs bytes of the next and the transparent clock stage takes the sop beat in the MAC's start cycle. The frame still meets the MAC's earliest start when the editor loads its sop beat in the cycle the MAC takes the eop beat of the frame before, and the reader has the frame's first cell in the ring by then with a cycle to spare behind a last cell granted within its bound, and behind a frame of up to four cells when its first reads read ahead are granted within 4 cycles (section Transmit gap). The host channel has no R-TAG stage. No stage of the egress path marks a frame bad, since an underrun shows as ``valid`` low, so the egress stream's ``err`` is held low. The unit description Frame replication and elimination, section Transmit stage, gives the data path.
 
 Latency
 =======
@@ -378,7 +383,9 @@ Verification
 
 The testbench (``dv/unit/egress``) drives ``nt_egress`` with a behavioural buffer that keeps every frame in per-bank chains and answers each read exactly two cycles later, and with behavioural MACs. The two MACs of a port share the line with express first, every MAC takes a beat in each cycle of a frame and fails the test on an underrun, and the line idles two or more cycles after every eop. The reference in the testbench predicts every frame byte for byte with its edit and meta, the order in each class queue, strict priority, the credits of every port and class and the ``DROP_LINK`` count. The buffer model checks that every read names a cell in use and that every cell is freed exactly once, and it overwrites a freed cell at once and hands it to the next frame first, so a cell freed early corrupts a later read.
 
-For every frame that was queued for a reader before that reader's previous sop was offered, the testbench measures the cycles from the previous eop to the next sop beat. The sop must be valid at most 2 cycles after the MAC's last slot, which is the eop beat or, for a frame under 60 bytes, the last pad slot, because that is where the MAC decides its earliest start. Frames held by their MAC inside the frame and frames around a link fault are left out. Outside the strip and third-cell scenarios a stripped frame behind a frame of up to four cells is allowed one cycle more.
+For every frame that was queued for a reader before that reader's previous sop was offered, the testbench measures the cycles from the previous eop to the next sop beat. The sop must be valid at most 2 cycles after the MAC's last slot, which is the eop beat or, for a frame under 60 bytes, the last pad slot, because that is where the MAC decides its earliest start. Frames held by their MAC inside the frame and frames around a link fault are left out. A stripped frame is held to the same limit, so the measure shows no spare cycle for it, and the spare cycle is measured instead by the rank of every first read of the next frame at its grant while the frame ahead is on the wire and its MAC takes every beat: a rank of 4 or more puts the cell in the ring a cycle before a stripped frame needs it (section Transmit gap).
+
+The testbench also measures, per scenario, the fill of the deferred count FIFOs, the longest wait of a FIFO head for its count in cycles, and the cycles in which a sop beat met its start threshold but waited for room in its channel's FIFO.
 
 .. list-table::
    :header-rows: 1
@@ -406,7 +413,7 @@ For every frame that was queued for a reader before that reader's previous sop w
    * - pop
      - the worst and aligned scenarios again with every frame's tag popped, so every urgent read is checked against the editor's earlier need
    * - third cells (``make test-egress_third_4p``, ``make test-egress_third``)
-     - every line sends three-cell frames back to back, the n-th frame of every line with its first cell in bank n, so that the third cells, urgent from the cycle before the sop in the four-port build, meet at one bank and every next frame waits for such a last cell's grant; lines started together and 1 to 7 cycles apart, for last cells of 1 to 4 words, without and with a popped tag, with random R-TAG edits and then every R-TAG kept, reporting the fewest words ahead of the editor's need at an urgent third-cell grant and the fewest rank at a last-cell grant; both tests are known failures (known issues, Transmit gap after a short last cell)
+     - every line sends three-cell frames back to back, the n-th frame of every line with its first cell in bank n, so that the third cells, urgent from the cycle before the sop in the four-port build, meet at one bank and every next frame waits for such a last cell's grant; lines started together and 1 to 7 cycles apart, for last cells of 1 to 4 words, without and with a popped tag, with random R-TAG edits and then every R-TAG kept, reporting the fewest words ahead of the editor's need at an urgent third-cell grant, the fewest rank at a last-cell grant and the fewest rank at a first read of the next frame
    * - boundary
      - every line sends frames of 3 to 9 cells whose first cell lies in the bank of the last cell of the frame before and whose last cell holds one word, so a line asks the bank it was just served by again at every frame boundary; lines started together and 1 to 3 cycles apart
    * - pop gap
@@ -418,7 +425,7 @@ For every frame that was queued for a reader before that reader's previous sop w
    * - reset
      - reset in mid-traffic, the clear runs again, then traffic passes
 
-Results of ``make test-egress`` and ``make test-egress_4p`` at seed 1, under the default simulator and under Verilator (``SIM=verilator``). Where the two differ, both figures are given. The four-port runs were made with no allowance for a stripped frame, before the allowance behind frames of up to four cells was put in, and the eight-port runs with it. Seeds other than 1 and 21 have not been run on this design.
+Results of ``make test-egress`` and ``make test-egress_4p`` at seed 1, and of the strip and third-cell tests named in the table, under the default simulator and under Verilator (``SIM=verilator``). Where the two differ, both figures are given. No run allows a stripped frame a cycle more. Seeds other than 1 and 21 have not been run on this design.
 
 .. list-table::
    :header-rows: 1
@@ -441,8 +448,8 @@ Results of ``make test-egress`` and ``make test-egress_4p`` at seed 1, under the
      - 0
    * - ``clear_done`` after reset
      - at most ``INIT_CYCLES``
-     - 16,384
-     - 32,768
+     - 128
+     - 128
    * - underruns in every scenario
      - none
      - 0
@@ -451,14 +458,34 @@ Results of ``make test-egress`` and ``make test-egress_4p`` at seed 1, under the
      - within the slack of the table above
      - 8
      - 4
-   * - eop to sop of a queued frame, from the MAC's last slot, a stripped frame behind a frame of up to four cells allowed one cycle more
+   * - eop to sop of a queued frame, from the MAC's last slot
      - at most 2 cycles
-     - 2 (21,807 frames, 4,061 stripped, 1,637 of them allowed one cycle more); Verilator 2 (21,589 frames, 4,039 stripped, 1,644 allowed)
-     - 2 (15,961 frames, 2,564 stripped); Verilator 2 (15,910 frames, 2,660 stripped)
+     - 2 (21,684 frames, 4,173 stripped); Verilator 2 (21,590 frames, 4,112 stripped)
+     - 2 (15,862 frames, 2,699 stripped); Verilator 2 (15,990 frames, 2,685 stripped)
    * - eop to sop with every frame stripped (``make test-egress_strip``, ``make test-egress_strip_4p``)
      - at most 2 cycles
-     - both simulators stop on a stripped sop 3 cycles after the eop since initialization takes 528 cycles (known issues, Line rate with R-TAG strip); before, 2 (1,560 frames) under the default simulator
+     - 2 (1,560 frames), also under Verilator
      - 2 (780 frames), also under Verilator
+   * - eop to sop in the third-cell scenario (``make test-egress_third``, ``make test-egress_third_4p``)
+     - at most 2 cycles
+     - 2 (8,064 frames, 841 stripped); Verilator 2 (8,064 frames, 856 stripped)
+     - 2 (4,480 frames, 424 stripped); Verilator 2 (4,480 frames, 421 stripped)
+   * - fewest rank of a first read of the next frame at its grant while the frame ahead is sent, scenarios line rate, pop, boundary, pop gap, strip and third cells
+     - 4 or more, a cycle to spare for a stripped frame
+     - 4 in the strip scenario, 5 or more in the others; Verilator 3 in the strip scenario (on time, no cycle to spare), 5 or more in the others
+     - 5 or more; Verilator 4 in the strip scenario, 5 or more in the others
+   * - fill of a deferred count FIFO, scenarios full load, line rate and link fault
+     - at most 8, so that no sop waits for room
+     - 4, 5 and 4; Verilator 4, 5 and 5
+     - 6, 4 and 4; Verilator 4, 3 and 3
+   * - longest wait of a FIFO head for its count, the same scenarios
+     - measured (the bound is in free count slots)
+     - 10, 12 and 11 cycles; Verilator 12, 10 and 10 cycles
+     - 26, 12 and 11 cycles; Verilator 9, 10 and 13 cycles
+   * - cycles in which a sop beat met its start threshold and waited for FIFO room, every scenario
+     - none
+     - 0, also under Verilator
+     - 0, also under Verilator
    * - fewest words ahead of the editor's need at an urgent grant of a third cell, scenario pop, without and with the tag popped
      - at least 4
      - none urgent (a first cell of its bank)
@@ -470,7 +497,7 @@ Results of ``make test-egress`` and ``make test-egress_4p`` at seed 1, under the
 
 The enqueue-to-sop figure of 9 is that of a frame whose R-TAG is stripped, one cycle more than the 8 of the table in section Latency.
 
-The bound checkers (``rtl/check/nt_egress_*``) hold the concurrent assertions: per-class enqueue order at every pop that takes effect, a frame handed back being the last popped of its class and popped again first, its descriptor held from its pop to its start, no descriptor handed out or freed twice, no start losing its descriptor, a returned frame never meeting a pop, a frame withdrawn only before its start and never while the reader takes a frame, no read counted and no cell released to its count before its frame's start, every stale read answered, the deferred count FIFO never overflowing, at most two ring cells released a cycle, an enqueue always finds a descriptor, one cell a bank a cycle with every served reader naming it, the most urgent request first, at most one read in flight per reader and bank except in the cycle its response arrives, the distance and words registers equal to the sums they replace, the next frame's ranks shortened by the words the last cell of the frame on the wire lacks, an urgent read of the head frame granted with at least 4 words ahead of the beat in which its editor first needs the cell, the ranks of the head frame counting those same words, a pop taking effect only in the cycle after its read, a frame's last read granted at least 7 cycles and the next frame asked for at least 6 cycles before its eop beat is loaded (section Transmit gap), read counts never past ``copies`` and no read before the clear ends, and the stream rules (a beat held until taken, except a sop beat offered without its permit, which is held or withdrawn whole, sop only outside a frame, ``keep`` full before eop and contiguous on it, no ``err``).
+The bound checkers (``rtl/check/nt_egress_*``) hold the concurrent assertions: per-class enqueue order at every pop that takes effect, a frame handed back being the last popped of its class and popped again first, its descriptor held from its pop to its start, no descriptor handed out or freed twice, no start losing its descriptor, a returned frame never meeting a pop, a frame withdrawn only before its start and never while the reader takes a frame, a frame read ahead held only behind the head frame, never returned to its queue, replaced rather than joined by a third frame and dropped when the head frame ends, no read counted and no cell released to its count before its frame's start, every stale read answered, the deferred count FIFO never overflowing, every free count slot of a bank given to a waiting FIFO head, a head served within ``NUM_CHANNELS`` free slots, no discard read granted while a head waited, at most two ring cells released a cycle, an enqueue always finds a descriptor, one cell a bank a cycle with every served reader naming it, the most urgent request first, at most one read in flight per reader and bank except in the cycle its response arrives, the distance and words registers equal to the sums they replace, the next frame's ranks shortened by the words the last cell of the frame on the wire lacks, an urgent read of the head frame granted with at least 4 words ahead of the beat in which its editor first needs the cell, the ranks of the head frame counting those same words from the editor's word index in every cycle, a pop taking effect only in the cycle after its read, a frame's last read granted at least 7 cycles and the next frame asked for at least 6 cycles before its eop beat is loaded (section Transmit gap), read counts never past ``copies`` and no read before the clear ends, and the stream rules (a beat held until taken, except a sop beat offered without its permit, which is held or withdrawn whole, sop only outside a frame, ``keep`` full before eop and contiguous on it, no ``err``).
 
 The scheduler testbench (``dv/unit/sched``) drives the four-port ``nt_egress`` with a buffer model that answers reads with correct links, MAC models that start a frame only with the permit (express first at frame boundaries, the preemptable MAC held while ``hold_request`` is asserted, no preemption), and a PTP time of 2.56 ns a cycle with the time base's fraction and requested sets and offsets. Its reference schedule is written from the interface reference: it predicts the swap time of every ``CONFIG_CHANGE``, the entry in effect at any time with cycle truncation and extension, the replacement after a time jump and the hold state. In every cycle the gate states of every port and ``hold_request`` are compared with it, and at every frame start the reference must show the class open for the frame's whole duration.
 
@@ -569,13 +596,13 @@ A discard during a link fault also needs ``TX_ENABLE``. With both a fault and ``
 
 The bank arbitration path runs from a reader's registers through the urgency key, the arbitration tree and the cell compare back into the reader's grant registers. The distance register took the two adders of the cell sequence off it. ``make synth`` on the default build lists the block's latest path at a slack of 303 ps in the layout estimate, from the register bus into the scheduler registers, and lists no path through the arbitration. Registering the whole key was tried earlier and made 7 of 18,121 queued frames in the eight-port build offer their sop 3 cycles after the MAC's last slot, so it was not adopted.
 
-The eop-to-sop bound follows from the rank of a frame's last cell (section Transmit gap). A last cell granted within its bound leaves the next frame's first reads one cycle to spare for a stripped frame and two for any other, also after a frame whose tag is popped, because its ranks count the editor's need. Behind a frame of up to four cells the pick comes in the cycle its MAC takes the sop beat, which leaves the next sop 2 cycles to spare behind an 8-beat frame, and a frame marked for R-TAG strip counts from the cycle the R-TAG stage takes its sop beat. A first-rank read or an urgent read of another line with a lower rank can take the cycle a stripped frame has to spare. The last cell of a four-port three-cell frame is held to a lead 2 cycles shorter, which leaves a stripped frame behind it a cycle late when four other lines' requests on its bank go first, and nine lines whose next frames ask one bank for their first cells at once can do the same in the eight-port build (known issues, Transmit gap after a short last cell).
+The eop-to-sop bound follows from the rank of a frame's last cell (section Transmit gap). A last cell granted within its bound leaves the next frame's first reads one cycle to spare for a stripped frame and two for any other, also after a frame whose tag is popped, because its ranks count the editor's need. Behind a frame of up to four cells the frame behind is read ahead, and its first reads have 4 cycles behind an 8-beat frame to be granted with a cycle to spare for a stripped frame, the first 2 of them not urgent. A first-rank read or urgent reads of other lines with lower ranks can take those cycles, and more than four lines whose next frames ask one bank for their first cells in the same cycles cannot all keep the spare cycle. The last cell of a four-port three-cell frame is held to a lead 2 cycles shorter, and the frame behind it is read ahead only once that cell is granted. The testbench measures the spare cycle as the rank of every first read of a next frame at its grant, which is not asserted, because a frame that reaches its queue late is read late by right and the checker cannot tell it apart (known issues, Transmit gap after a short last cell).
 
 A frame whose tag is popped needs each cell one beat sooner than its stored words say, because the editor takes half of the next stored word with each beat. Its ranks count this from its sop load and before it, and ``urgent_read_in_time`` counts the words to the editor's need. A popped frame's third cell in the four-port build is served within its slack, with no margin (known issues, Bank reads of a frame whose tag is popped).
 
 Line and branch coverage has not been taken on the testbench.
 
-A frame that goes back is read again whole when it is picked again, so each return costs up to the 8 cells of the ring in bank reads. The cells a frame read before its start are counted and freed only as the editor releases them, up to about 32 cycles later than a count at the read, and the buffer's pool and bank counts stay that much higher. The count of such a cell waits for a cycle in which its bank's read counts no reader. No bound is proved for that wait, and while a channel's FIFO holds more than 8 cells its next sop waits (known issues, Egress frame return).
+A frame that goes back is read again whole when it is picked again, so each return costs up to the 8 cells of the ring in bank reads, and a frame read ahead and dropped costs the cells it had read. The cells a frame read before its start are counted and freed only as the editor releases them, and the buffer's pool and bank counts stay that much higher until their counts are made. The count of such a cell waits for a free count slot of its bank, within ``NUM_CHANNELS`` free slots. The cycles between free slots are not bounded by an assertion, and while a channel's FIFO holds more than 8 cells its next sop waits (known issues, Egress frame return).
 
 The close time is conservative in two cases: during a cycle extended under a pending swap the cycle close still assumes a restart, and a run from entry 0 that reaches past the cycle end counts only to the list as written. A frame can then be held back while it would have fit, never sent into a closed gate.
 

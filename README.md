@@ -51,7 +51,7 @@ One target is not met in this release, and doc/known_issues.rst gives it with it
 | Express 64-byte latency behind a preemptable frame on its egress port | at most 48 cycles plus the preemption delay of 160 byte times (68 cycles) from the last byte in | worst 49 cycles over every offset against a 127-byte and a 1,000-byte preemptable frame | `make test-top_mm_preempt_delay` |
 | Express 64-byte latency with a preemptable frame cut around it on its ingress port, idle egress | at most 48 cycles from the last byte in | worst 34 cycles over every fragment boundary of a 400-byte frame | `make test-top_mm_preempt_delay` |
 | Frames of an open class behind a frame held at its start permit, same MAC (design review S3 and D4) | start within 24 cycles of the later of the frame ahead's end and the held frame's permit failure | 2 to 9 cycles over two rounds behind express traffic and eight rounds with every class express; the held frame starts 11 cycles after its class reopens | `make test-top_sched_permit` |
-| Maximum build line-rate burst | gaps of 9 to 15 bytes | 291 gaps, none outside 9 to 15 | `make test-top_max_regression` |
+| Maximum build line-rate burst | gaps of 9 to 15 bytes | 285 gaps, none outside 9 to 15 | `make test-top_max_regression` |
 | Flow meter rates, unit test, 100 Mb/s, 1, 10 and 25 Gb/s, green and yellow | within 0.5% of CIR and EIR over 400,000 cycles | at most 0.00023% off | `make test-meter` |
 | Stream table fill with random keys, default build | at least 90% of 4,096 entries | 3,993 held (97.5%) at the first refused add, 16 in the stash | `make test-top_stream_table` |
 | Stream table fill with random keys, minimum build | at least 90% of 1,024 entries | 1,018 held (99.4%) at the first refused add, 16 in the stash | `make test-top_min_stream_table` |
@@ -74,7 +74,7 @@ One target is not met in this release, and doc/known_issues.rst gives it with it
 
 The synthesis figure was made on the design before five later changes, which were not synthesized: the clears after reset write one row of every RAM tile at once (one more term in each tile's write enable, from a register), the buffer's admission limits are floored at zero (a compare and a select ahead of each limit register), the host port keeps a first word that passes its length limit with its start and timestamp (129 more registers), a gate list applies the close of a pending swap also before its first swap (a select of an existing close in place of a constant) and the egress block's `clear_done` also waits for the admin gate lists' clears (an AND of registers on that output), and the egress reader forms its test of a response landing in a ring slot once. The reader was laid out after its change and meets every target (section Layout). The others were judged from the RTL alone.
 
-The line rate, latency, preemption delay and start permit rows were measured under the default simulator on the design with the frame return at the start permit and the reader's request for its next frame in the cycle after its last read is granted, by `top_line_rate`, `top_line_rate_rtag`, `top_min_line_rate_rtag`, `top_latency`, `top_express_busy_banks`, `top_mm_preempt_delay` and `top_sched_permit`, and `top_sched_s3` passed on the same design.
+The line rate, latency, preemption delay and start permit rows were measured under the default simulator on this version, in which the egress reader reads the frame behind a frame of up to four cells ahead of that frame's start and the read counts take the deferred counts by turns, by `top_line_rate`, `top_line_rate_rtag`, `top_min_line_rate_rtag`, `top_latency`, `top_express_busy_banks`, `top_mm_preempt_delay` and `top_sched_permit`. Only the random-mix line rate moved, from 1,114 gaps averaging 11.98 bytes, and `top_sched_s3` passed on the same version. The maximum build's burst, measured by `top_max_regression` on the same version, moved from 291 gaps.
 
 ## Layout
 
