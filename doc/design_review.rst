@@ -147,7 +147,7 @@ These cases were found in the built design by reading it against the interface r
      - Every frame of a line-rate stream has its R-TAG stripped on its egress port. The R-TAG stage offers a stripped frame a cycle after the editor, so a frame offered at the reader's bound of 2 cycles after the MAC's last slot starts a cycle late.
      - medium
      - The reader asks for its next frame in the cycle after its frame's last read is granted, and the next frame's first read of a bank follows the last read there in the cycle it returns, so the next frame's first cell is in the ring a cycle sooner. A last cell granted within its rank bound now leaves a stripped frame one cycle to spare, and the reader checker asserts that lead. Behind a frame of up to four cells, which is picked behind only at its start, the frame behind is read ahead from the descriptor of a lapsed pick and kept when the pick at the start takes it, and the words ahead count the editor's word index from the oldest ring cell in every cycle. The four-port three-cell frame keeps a shorter lead, and more than four lines whose next frames ask one bank for their first cells at once are not covered by the spare cycle, both listed in the known issues.
-     - ``egress``, ``egress_4p``, ``egress_strip``, ``egress_strip_4p``, ``egress_third`` and ``egress_third_4p`` under both simulators with no allowance for a stripped frame, none late, and the fewest rank of a next frame's first read at its grant 4 or more (a cycle to spare) in every scenario but ``egress_strip`` under Verilator, which granted one with a rank of 3 (on time, no cycle to spare); ``top_line_rate_rtag`` (3,640 gaps averaging 11.97 bytes, none outside 9 to 15) and ``top_min_line_rate_rtag``
+     - ``egress``, ``egress_4p``, ``egress_strip``, ``egress_strip_4p``, ``egress_third`` and ``egress_third_4p`` under both simulators with no allowance for a stripped frame, none late, and the fewest rank of a next frame's first read at its grant 4 or more (a cycle to spare) in every scenario but ``egress_strip`` under Verilator at seed 1 and under the default simulator at seed 2, which granted one with a rank of 3 (on time, no cycle to spare); ``top_line_rate_rtag`` (3,640 gaps averaging 11.97 bytes, none outside 9 to 15) and ``top_min_line_rate_rtag``
    * - D6
      - The editor of a frame whose C-tag is popped needs every cell one beat before the words counted by the reader's rank, so in the four-port build an urgent read granted with exactly four words ahead lands a cycle late.
      - high

@@ -74,7 +74,7 @@ Weaknesses
    * - Proofs of the invariants
      - The invariants are proved at reduced sizes and widths, which each job takes by editing its own copy of the package: four cells a bank for the buffer's free list and for the read counts, two recovery functions with histories of 2 and 4 and sequence numbers of 3 and 4 bits, meter rates, bursts and lengths of 3 to 7 bits, two meters with 3-bit bursts for the forwarding, and two classes with four and eight descriptors for the class queues. At the design's widths the meter property was not decided in 10 minutes. The class queue is proved with its free list's outputs cut, and the free list on its own, each on the other's property (test plan, section Formal proofs). The class queue proof assumes that a reader takes a discard only while it holds no frame that has not started. Without that assumption a frame that a reader holds can keep a link to a discarded frame that has been freed, and handing it back then puts the freed descriptor back in its class. By reading the design, a reader could hold such a frame when a link fault began and then take discards, so the reader now asks for discards only while every frame it holds is on the wire (``want_discard``), which is what the proof assumes, and the assumption is not proved of the reader itself. A reader that holds an unstarted frame when the fault begins takes no discard until the link returns. Not proved: the order of one queue's frames through the egress reader, recovery with the match algorithm, the reset timer or the latent error test, and the meter's elapsed times. In simulation the recovery is checked frame by frame by its decision rules and by the forwarding of its state (``a_slot_on_latest``), not over a history.
    * - Transmit gap after a short last cell
-     - A reader asks for its next frame in the cycle after its frame's last read is granted, and the next frame's first read of a bank can follow the last read there in the cycle it returns, so the next frame's first cell is in the ring 7 cycles after that grant. A last cell granted with a rank of 4 or more therefore leaves a frame whose R-TAG is stripped one cycle to spare and any other frame two (unit document, section Transmit gap), and a last cell is urgent one cell sooner than other cells, which gives it a margin of 4 ranks in the eight-port build. The reader checker asserts the leads in every test (``last_read_in_time``, ``next_frame_in_time``). Behind a frame of up to four cells, which is picked behind only at its start, the frame behind is read ahead from the peek of a lapsed pick, so in the eight-port build its first reads have 4 cycles behind an 8-beat frame to be granted with a cycle to spare for a stripped frame. The first 2 of those cycles are not urgent, because the frame ahead still waits for its MAC, so other lines' urgent reads go first, and by reasoning more than four lines whose next frames ask one bank for their first cells in the same cycles cannot all keep the spare cycle, and nine lines in step behind 8-beat frames on one bank could leave a stripped frame late. The spare cycle is measured, not asserted: the testbench reports the fewest rank of a next frame's first read at its grant, and a rank of 4 keeps it. Every scenario of ``make test-egress``, ``make test-egress_4p`` and the strip and third-cell tests kept it under the default simulator (fewest rank 4, in ``make test-egress_strip``), but under Verilator ``make test-egress_strip``, in which every line starts together and sends the same sizes, granted such a read with a rank of 3: the frame was on time with no cycle to spare, and no frame was late. In the four-port build the last cell of a three-cell frame (65 to 96 bytes) needs the link of the first cell and becomes urgent in the cycle before the sop, with a slack of ``1 + n`` cycles against a worst wait of 4, so the checker holds that frame to leads 2 cycles shorter, and the frame behind it is read ahead only once that cell is granted. In the four-port steady state, lines that end frames on a bank with a short last cell can pass a cell there three times, and a pass at a frame boundary is not covered by the four-port margins (section Urgent wait).
+     - A reader asks for its next frame in the cycle after its frame's last read is granted, and the next frame's first read of a bank can follow the last read there in the cycle it returns, so the next frame's first cell is in the ring 7 cycles after that grant. A last cell granted with a rank of 4 or more therefore leaves a frame whose R-TAG is stripped one cycle to spare and any other frame two (unit document, section Transmit gap), and a last cell is urgent one cell sooner than other cells, which gives it a margin of 4 ranks in the eight-port build. The reader checker asserts the leads in every test (``last_read_in_time``, ``next_frame_in_time``). Behind a frame of up to four cells, which is picked behind only at its start, the frame behind is read ahead from the peek of a lapsed pick, so in the eight-port build its first reads have 4 cycles behind an 8-beat frame to be granted with a cycle to spare for a stripped frame. The first 2 of those cycles are not urgent, because the frame ahead still waits for its MAC, so other lines' urgent reads go first, and by reasoning more than four lines whose next frames ask one bank for their first cells in the same cycles cannot all keep the spare cycle, and nine lines in step behind 8-beat frames on one bank could leave a stripped frame late. The spare cycle is measured, not asserted: the testbench reports the fewest rank of a next frame's first read at its grant, and a rank of 4 keeps it. Every scenario of ``make test-egress``, ``make test-egress_4p`` and the strip and third-cell tests kept it under the default simulator (fewest rank 4, in ``make test-egress_strip``), but ``make test-egress_strip``, in which every line starts together and sends the same sizes, granted such a read with a rank of 3 under Verilator at seed 1 and under the default simulator at seed 2: the frame was on time with no cycle to spare, and no frame was late. In the four-port build the last cell of a three-cell frame (65 to 96 bytes) needs the link of the first cell and becomes urgent in the cycle before the sop, with a slack of ``1 + n`` cycles against a worst wait of 4, so the checker holds that frame to leads 2 cycles shorter, and the frame behind it is read ahead only once that cell is granted. In the four-port steady state, lines that end frames on a bank with a short last cell can pass a cell there three times, and a pass at a frame boundary is not covered by the four-port margins (section Urgent wait).
    * - Bank reads of a frame whose tag is popped
      - The editor of a frame whose C-tag is popped takes the low half of the next stored word with each beat, so it needs every cell one beat sooner than its stored words say. The reader counts the words of such a frame's own cells from the editor's need from its sop load and before it, and ``urgent_read_in_time`` checks every urgent grant of the head frame, from the cycle before its sop, against that need. In the four-port build a popped frame's third cell is asked for and urgent from the cycle before the sop with 8 words ahead of the editor's need, so five such requests meeting at one bank are served in exactly their 5 cycles, the last with 4 words ahead: in time, with no margin. No test has driven that grant to exactly 4 words ahead: over the pop scenario of ``make test-egress_4p`` (416 urgent grants of popped third cells) and the third-cell scenario the fewest was 6 and 7, under both simulators, with no underrun.
    * - Bank read wait in the four-port build

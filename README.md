@@ -40,7 +40,7 @@ One target is not met in this release, and doc/known_issues.rst gives it with it
 | Target | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
 | Line rate, 64 to 2,000 bytes, all eight ports | no loss, no underrun, gaps of 12 bytes on average | no loss, no underrun; 1,777 gaps averaging 11.93 bytes, none outside 9 to 15 | `make test-top_line_rate` |
-| Line rate, random mix | as above | no loss, no underrun; 1,114 gaps averaging 11.98 bytes | `make test-top_line_rate` |
+| Line rate, random mix | as above | no loss, no underrun; 1,111 gaps averaging 12.00 bytes | `make test-top_line_rate` |
 | Line rate with the R-TAG stripped from every frame, all eight ports, 64, 65, 127 and 1,500 bytes, with and without a popped C-tag, and a random mix | no loss, no underrun, gaps of 12 bytes on average, none outside 9 to 15 | no loss, no underrun; 3,640 gaps averaging 11.97 bytes, none outside 9 to 15; four-port build 1,820 gaps averaging 11.98 bytes, none outside 9 to 15 | `make test-top_line_rate_rtag`, `make test-top_min_line_rate_rtag` |
 | Express 64-byte latency, idle egress | at most 48 cycles from the last byte in | 34 cycles alone, 34 to 41 with eight frames ending in one cycle | `make test-top_latency` |
 | Express 64-byte latency to an idle port, seven other egress ports starting long frames on one bank (design review E1) | at most 48 cycles from the last byte | worst 41 cycles over 128 trials, every frame 12 cycles from enqueue to start | `make test-top_express_busy_banks` |
