@@ -46,7 +46,7 @@ Weaknesses
    * - Write to every tile of a RAM
      - No proof job covers the write to one row of every tile in ``nt_ram_1r1w``, because every proof wrapper holds arrays of one tile row, where it is a plain write. It is covered by ``make test-ram_1r1w`` and ``make test-ram_1r1w_tiles`` (a flop array of two tile rows and a tiled array of three rows and two columns, each checked against a model) and by the unit and top-level tests, which start from the clear.
    * - Reduced buffer pool
-     - ``POOL_CELLS`` of ``nt_buffer`` below ``TOTAL_CELLS`` is built only by the layout, which synthesizes it with 4,096 cells. No test simulates a reduced pool: the buffer testbench configures its limits from the full pool, so a reduced build would need its own configuration.
+     - ``POOL_CELLS`` of ``nt_buffer`` below ``TOTAL_CELLS`` is built by the layout, which synthesizes it with 4,096 cells at four ports, and ``make test-buffer4_pool`` runs the buffer testbench on that build, with the scenarios' cell figures divided by 16 (unit document Shared buffer manager, section Verification). Other pool sizes, the eight-port build with a reduced pool and the stripe scenario at a reduced pool are not simulated, and no top-level test or proof job takes a reduced pool.
    * - One-port RAM wrapper
      - ``nt_ram_1rw`` has no mapping to the PDK's one-port macros and keeps its array in registers at any size. No unit instantiates it.
    * - Run time of the per-stream bound tests

@@ -254,6 +254,8 @@ The testbench ``tb_nt_buffer`` drives ``nt_buffer``'s interfaces directly. A beh
      - two-cell frames sent to two blocked ports by their first bank, one port released, then 60-cell frames to a third blocked port
      - every answer matches the prediction, at least one frame is refused by a bank limit and no frame is refused for lack of a cell (see Headroom)
 
+``make test-buffer4_pool`` plays the same scenarios at four ports with a pool of 4,096 cells (``POOL_CELLS``), the build that the layout takes. The testbench gives the scenarios' pool, headroom, port and class figures for the full pool and divides them by 16 there, except the headroom of the banks scenario and of the headroom steps, which are set against the pool itself (``POOL_CELLS`` - 1,535, and the steps above with 4,096 in place of 65,536). The step of 4,096, which is the reset value and equals the whole pool there, then admits no frame.
+
 The receive drivers keep the arrival rules of the bank write slots on every line, at their limits. A preemptable frame yields its line to a waiting express frame after eight beats of its fragment when at least eight beats remain, every change of channel on a line and every new frame comes after one idle cycle, and the ``eop`` of a frame of 64 bytes or more waits until 10 cycles after the line's last one.
 
 The results below are from ``make test-buffer`` (eight ports) and ``make test-buffer4`` (four ports) with ``TEST_SEED=1`` under the default simulator. The wait is the longest time from a cell's push to its write, and the imbalance the largest difference between two banks' free counts.

@@ -1,13 +1,15 @@
 module tb_nt_buffer
   import nt_pkg::*;
 #(
-    parameter int NUM_PORTS = 8
+    parameter int NUM_PORTS = 8,
+    parameter int POOL_CELLS = TOTAL_CELLS
 );
 
   localparam int NUM_BANKS = NUM_PORTS / 2;
   localparam int NUM_CHANNELS = 2 * NUM_PORTS + 1;
   localparam int HOST_CHANNEL = 2 * NUM_PORTS;
-  localparam int BANK_CELLS = TOTAL_CELLS / NUM_BANKS;
+  localparam int BANK_CELLS = POOL_CELLS / NUM_BANKS;
+  localparam int POOL_RATIO = TOTAL_CELLS / POOL_CELLS;
   localparam int MAX_STORED = MAX_FRAME_LIMIT - FCS_BYTES;
   localparam int QUALIFY_BYTES = MIN_FRAME - FCS_BYTES;
   localparam int VERDICT_MIN = 16;
@@ -24,7 +26,7 @@ module tb_nt_buffer
   localparam int LINE_GAP = 1;
   localparam int MIN_FRAGMENT_BEATS = 8;
   localparam int REQUEST_SPACING = 10;
-  localparam int TIGHT_HEADROOM = 64001;
+  localparam int TIGHT_HEADROOM = POOL_CELLS - 1535;
   localparam int HEADROOM_STEPS = 8;
   localparam int HEADROOM_STEP_CYCLES = 700;
   localparam int HEADROOM_MAX_BYTES = 6 * CELL_BYTES;
@@ -71,7 +73,8 @@ module tb_nt_buffer
   logic clear_done;
 
   nt_buffer #(
-      .NUM_PORTS(NUM_PORTS)
+      .NUM_PORTS (NUM_PORTS),
+      .POOL_CELLS(POOL_CELLS)
   ) u_dut (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -177,20 +180,21 @@ module tb_nt_buffer
   // of a few cells, and the reset value
   function automatic int headroom_of_step(int step);
     case (step)
-      0: return TOTAL_CELLS - 2;
-      1: return TOTAL_CELLS - 1;
-      2: return TOTAL_CELLS;
-      3: return TOTAL_CELLS + NUM_BANKS - 1;
-      4: return TOTAL_CELLS + NUM_BANKS;
+      0: return POOL_CELLS - 2;
+      1: return POOL_CELLS - 1;
+      2: return POOL_CELLS;
+      3: return POOL_CELLS + NUM_BANKS - 1;
+      4: return POOL_CELLS + NUM_BANKS;
       5: return (1 << CELL_COUNT_W) - 1;
-      6: return TOTAL_CELLS - 4 * NUM_BANKS - 1;
+      6: return POOL_CELLS - 4 * NUM_BANKS - 1;
       default: return 4096;
     endcase
   endfunction
 
-  // steps whose limits refuse every frame of two cells or more
+  // steps whose limits refuse every frame of two cells or more, the reset value too where it is the
+  // whole pool
   function automatic bit step_refuses_all(int step);
-    return step >= 1 && step <= 5;
+    return headroom_of_step(step) >= POOL_CELLS - 1;
   endfunction
 
   function automatic logic [7:0] frame_byte(int id, int index);
@@ -617,7 +621,7 @@ module tb_nt_buffer
     result = '0;
     n = frames[id].cells;
     pool = model_pool + late_pool[0] + late_pool[1] + n;
-    total_limit = TOTAL_CELLS - int'(dut_cfg.headroom_cells);
+    total_limit = POOL_CELLS - int'(dut_cfg.headroom_cells);
     banks_ok = banks_within_limit(id);
     for (int q = 0; q < MAX_DEST; q++) begin
       int c;
@@ -1048,11 +1052,16 @@ module tb_nt_buffer
     desc_avail <= desc_next;
   endtask
 
+  // cell figures of the scenarios, given for the full pool
+  function automatic int pool_share(int cells);
+    return cells / POOL_RATIO;
+  endfunction
+
   // configuration of each scenario
   task automatic configure();
     cfg = '0;
-    cfg.pool_cells = CELL_COUNT_W'(61440);
-    cfg.headroom_cells = CELL_COUNT_W'(4096);
+    cfg.pool_cells = CELL_COUNT_W'(pool_share(61440));
+    cfg.headroom_cells = CELL_COUNT_W'(pool_share(4096));
     headroom_index <= 0;
     headroom_step  <= CELL_COUNT_W'(headroom_of_step(0));
     for (int q = 0; q < MAX_DEST; q++) begin
@@ -1064,29 +1073,29 @@ module tb_nt_buffer
     end
     case (scenario)
       SCEN_IMBALANCE: begin
-        cfg.port[3].port_max_cells = CELL_COUNT_W'(30000);
+        cfg.port[3].port_max_cells = CELL_COUNT_W'(pool_share(30000));
       end
       SCEN_FLOOD: begin
-        cfg.pool_cells = CELL_COUNT_W'(12000);
-        cfg.port[1].port_max_cells = CELL_COUNT_W'(3000);
-        cfg.port[HOST_PORT].port_max_cells = CELL_COUNT_W'(5000);
+        cfg.pool_cells = CELL_COUNT_W'(pool_share(12000));
+        cfg.port[1].port_max_cells = CELL_COUNT_W'(pool_share(3000));
+        cfg.port[HOST_PORT].port_max_cells = CELL_COUNT_W'(pool_share(5000));
         for (int c = 0; c < NUM_CLASSES; c++) begin
-          cfg.port[1].class_min_cells[c] = CELL_COUNT_W'(100);
-          cfg.port[1].class_max_cells[c] = CELL_COUNT_W'(500 + 100 * c);
-          cfg.port[3].class_max_cells[c] = CELL_COUNT_W'(2000);
+          cfg.port[1].class_min_cells[c] = CELL_COUNT_W'(pool_share(100));
+          cfg.port[1].class_max_cells[c] = CELL_COUNT_W'(pool_share(500 + 100 * c));
+          cfg.port[3].class_max_cells[c] = CELL_COUNT_W'(pool_share(2000));
         end
       end
       SCEN_RANDOM: begin
-        cfg.pool_cells = CELL_COUNT_W'(20000);
+        cfg.pool_cells = CELL_COUNT_W'(pool_share(20000));
         // the bank limits bind before the pool, whose headroom is not a multiple of the bank count
         if (tight_banks) begin
-          cfg.pool_cells = CELL_COUNT_W'(61440);
+          cfg.pool_cells = CELL_COUNT_W'(pool_share(61440));
           cfg.headroom_cells = CELL_COUNT_W'(TIGHT_HEADROOM);
         end
-        cfg.port[2].port_max_cells = CELL_COUNT_W'(1500);
+        cfg.port[2].port_max_cells = CELL_COUNT_W'(pool_share(1500));
         for (int c = 0; c < NUM_CLASSES; c++) begin
-          cfg.port[2].class_min_cells[c] = CELL_COUNT_W'(64);
-          cfg.port[2].class_max_cells[c] = CELL_COUNT_W'(400);
+          cfg.port[2].class_min_cells[c] = CELL_COUNT_W'(pool_share(64));
+          cfg.port[2].class_max_cells[c] = CELL_COUNT_W'(pool_share(400));
         end
       end
       default: begin
@@ -1191,8 +1200,8 @@ module tb_nt_buffer
         total += spare_now[c][b];
       end
     end
-    if (total != TOTAL_CELLS) begin
-      fail($sformatf("%0d cells in free lists and spares, expected %0d", total, TOTAL_CELLS));
+    if (total != POOL_CELLS) begin
+      fail($sformatf("%0d cells in free lists and spares, expected %0d", total, POOL_CELLS));
     end
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       if (pending_now[c] != 0) begin
@@ -1414,6 +1423,7 @@ module tb_nt_buffer
 
   initial begin
     int run_cycles;
+    string only;
     failed_scenarios = 0;
     rst_n = 1'b0;
     if (!$value$plusargs("run_cycles=%d", run_cycles)) begin
@@ -1421,6 +1431,8 @@ module tb_nt_buffer
     end
     if ($test$plusargs("stripe")) begin
       run_scenario("stripe", STRIPE_RUN);
+    end else if ($value$plusargs("scenario=%s", only)) begin
+      run_scenario(only, run_cycles);
     end else begin
       run_scenario("random", run_cycles);
       run_scenario("align", run_cycles);

@@ -19,6 +19,13 @@ buffer4_FLAGS = -GNUM_PORTS=4 $(UNIT_OPT_O0)
 buffer4_TIMEOUT = 900
 $(eval $(call unit_test,buffer4))
 
+# the pool of 4,096 cells that the layout takes, every scenario but the stripes
+buffer4_pool_TOP = tb_nt_buffer
+buffer4_pool_FILES = $(BUFFER_TB_FILES)
+buffer4_pool_FLAGS = -GNUM_PORTS=4 -GPOOL_CELLS=4096 $(UNIT_OPT_O0)
+buffer4_pool_TIMEOUT = 900
+$(eval $(call unit_test,buffer4_pool))
+
 # short frames kept by first bank, then long frames: allocation against the headroom
 buffer_stripe_BUILD = buffer
 buffer_stripe_ARGS = +stripe
