@@ -26,6 +26,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = $(PNR_UTIL_$(PNR_UNIT))
 export HOLD_SLACK_MARGIN = $(or $(PNR_HOLD_MARGIN_$(PNR_UNIT)),0)
 export PNR_NEIGHBOUR_LATENCY = $(or $(PNR_NEIGHBOUR_LATENCY_$(PNR_UNIT)),0)
+export PNR_PORT_HOLD_MARGIN = $(or $(PNR_PORT_HOLD_MARGIN_$(PNR_UNIT)),0)
+export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))port_hold.tcl
 # a unit's ports are its buses to the neighbours, thousands of them, so they take every track
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export CORE_ASPECT_RATIO = 1

@@ -18,7 +18,9 @@ set port_clock clk
 # chip's tree, so the port delays are given against a virtual clock that carries the extra latency
 # (PNR_NEIGHBOUR_LATENCY in units.mk). The maximum delays take it too, so setup is timed against the same
 # neighbour. It is set as source latency, because the network latency of a virtual clock is dropped once
-# the clocks are propagated.
+# the clocks are propagated. One SDC holds one value for both corners, and -min and -max only split it
+# into the early and the late arrival at every corner, the late one timing both an input's setup and an
+# output's hold, so the BC hold of the outputs is kept by a second repair instead (port_hold.tcl).
 if {[info exists ::env(PNR_NEIGHBOUR_LATENCY)] && $::env(PNR_NEIGHBOUR_LATENCY) > 0} {
   set port_clock clk_neighbour
   create_clock -name $port_clock -period $clock_period

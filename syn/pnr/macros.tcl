@@ -56,12 +56,43 @@ if {$slot_w < $width + $channel || $slot_h < $height + 2 * $halo_y} {
 set phase 0.080
 set grid 0.144
 
+# The platform's grid has a pair of M5 supply stripes, 0.312 um wide in all, every 5.4 um from 0.240 um
+# into the core. A macro cuts the stripes that it covers, but a pair just west of the pin edge stays and
+# hems the pins in: in the stream filters and gates every column whose edge lay 0.07 um east of a pair
+# left about 2,200 router faults at its pins, and every column whose edge lay inside a pair none. The
+# edge is therefore moved west, a grid step at a time, into a pair.
+set stripe_pitch 5.4
+set stripe_start 0.240
+set inside_min 0.072
+set inside_max 0.240
+
+proc stripe_offset {x origin pitch} {
+  set into [expr {$x - $origin}]
+  return [expr {$into - floor($into / $pitch + 1e-9) * $pitch}]
+}
+set stripe_origin [expr {$core_x + $stripe_start}]
+
 set index 0
+set east_of_last $core_x
 foreach entry $macros {
   set column [expr {$index / $rows}]
   set row [expr {$index % $rows}]
   set x [expr {$core_x + ($column + 1) * $slot_w - $width - $halo_x}]
   set x [expr {floor(($x - $phase) / $grid) * $grid + $phase}]
+  set steps 0
+  while {[stripe_offset $x $stripe_origin $stripe_pitch] < $inside_min - 1e-6
+      || [stripe_offset $x $stripe_origin $stripe_pitch] > $inside_max + 1e-6} {
+    set x [expr {$x - $grid}]
+    if {[incr steps] > 2 * $stripe_pitch / $grid} {
+      error "no pin edge inside a supply stripe pair found for column $column"
+    }
+  }
+  if {$row == 0} {
+    if {$x - $east_of_last < $channel} {
+      error "column $column leaves a channel of [format %.2f [expr {$x - $east_of_last}]] um"
+    }
+    set east_of_last [expr {$x + $width}]
+  }
   set y [expr {$core_y + $row * $slot_h + ($slot_h - $height) / 2}]
   place_macro -macro_name [lindex $entry 0] -location [list $x $y] -orientation R0
   incr index

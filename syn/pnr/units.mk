@@ -42,6 +42,10 @@ PNR_UTIL_filter = 30
 # the port delays follow a neighbour 436 ps later, and hold is repaired to 30 ps, as for the buffer.
 PNR_NEIGHBOUR_LATENCY_filter = 436
 PNR_HOLD_MARGIN_filter = 30
+# The neighbour latency serves both corners, and the routed tree is faster at BC than its estimate after
+# the tree is built, so outputs whose hold met there by 53 ps missed by 29 ps once routed. The outputs are
+# therefore repaired once more against a neighbour 100 ps later (port_hold.tcl).
+PNR_PORT_HOLD_MARGIN_filter = 100
 
 PNR_TOP_meter = nt_meter
 PNR_PARAMS_meter = METER_COUNT=256
