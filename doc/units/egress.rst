@@ -80,6 +80,8 @@ A frame that comes back is written into its class head, with its guard duration 
 
 The free list needs no RAM initialization. A counter hands out indices 0 to 2,047 once each, and afterwards indices come from a FIFO of freed indices in a 2,048-entry RAM. A two-entry stash in flops sits in front of the FIFO so that an index can be handed out in every cycle: a freed index goes straight to the stash while the RAM part is empty, and the stash is refilled from the RAM one read ahead. ``desc_avail[q]`` is high while the free count is four or more. The count is exact in every cycle, and the pipeline's enqueues still in flight when it falls fit in the remaining three.
 
+The bridge builds every queue with ``DESC_PER_PORT`` (2,048) descriptors and the read counts with the whole pool of ``TOTAL_CELLS``. ``nt_egress`` takes both as parameters, ``DESC_COUNT`` (8 to 2,048) and ``POOL_CELLS`` (4,096 to 65,536), each a power of two, and the descriptor index and the read count address narrow with them. Only the layout and its unit test set them lower (section Verification).
+
 Scheduling
 ==========
 
@@ -417,6 +419,8 @@ For every frame that was queued for a reader before that reader's previous sop w
      - every port queues 40 frames of each of 64, 65, 127 and 1,500 bytes with FCS and 40 of random lengths, every one with its R-TAG stripped and random VLAN edits, then all lines start; every queued frame's sop must be valid within 2 cycles of the MAC's last slot, with no allowance for the strip
    * - reset
      - reset in mid-traffic, the clear runs again, then traffic passes
+
+``make test-egress_4p_reduced`` runs the fill, random and reset scenarios on the build that the layout takes: four ports, 16 gate list entries, a pool of 4,096 cells (``POOL_CELLS``, so 2,048 read counts a bank) and 512 descriptors a port (``DESC_COUNT``). The behavioural buffer then hands out only the cells of the reduced pool, and the fill scenario fills a queue to its 512 descriptors. ``+scenario`` takes a list of scenarios separated by commas.
 
 Results of ``make test-egress`` and ``make test-egress_4p`` at seed 1, under the default simulator and under Verilator (``SIM=verilator``). Where the two differ, both figures are given. The four-port runs were made with no allowance for a stripped frame, before the allowance behind frames of up to four cells was put in, and the eight-port runs with it. Seeds other than 1 and 21 have not been run on this design.
 

@@ -23,7 +23,9 @@ module nt_egress_bind;
       .desc_avail  (desc_avail)
   );
 
-  bind nt_egress_queue nt_egress_queue_check queue_check (
+  bind nt_egress_queue nt_egress_queue_check #(
+      .DESC_COUNT(DESC_COUNT)
+  ) queue_check (
       .clk          (clk),
       .rst_n        (rst_n),
       .enq_valid    (enq_valid),

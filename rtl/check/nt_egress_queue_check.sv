@@ -1,42 +1,44 @@
 module nt_egress_queue_check
   import nt_pkg::*;
 #(
-    localparam int COUNT_W = DESC_W + 1,
-    localparam int SEQ_W   = 16
+    parameter int DESC_COUNT = DESC_PER_PORT,
+    localparam int DESC_INDEX_W = $clog2(DESC_COUNT),
+    localparam int COUNT_W = DESC_INDEX_W + 1,
+    localparam int SEQ_W = 16
 ) (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input logic                                  enq_valid,
-    input logic                                  alloc_ok,
-    input logic    [     DESC_W-1:0]             alloc_index,
-    input tclass_t                               enq_class,
-    input logic                                  pop_valid,
-    input tclass_t                               pop_class,
-    input logic    [     DESC_W-1:0]             pop_index,
-    input logic                                  pop_taken,
-    input tclass_t                               pending_class,
-    input logic    [NUM_CLASSES-1:0]             class_ready,
-    input logic                                  release_valid,
-    input logic    [     DESC_W-1:0]             release_index,
-    input logic    [    COUNT_W-1:0]             free_count,
-    input logic                                  return_apply,
-    input logic    [            1:0]             return_frames,
-    input tclass_t [            1:0]             return_class,
-    input logic    [            1:0][DESC_W-1:0] return_index,
-    input logic    [            1:0]             start_valid,
-    input logic    [            1:0]             start_held,
-    input logic    [            1:0]             start_release
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic                                         enq_valid,
+    input logic                                         alloc_ok,
+    input logic    [DESC_INDEX_W-1:0]                   alloc_index,
+    input tclass_t                                      enq_class,
+    input logic                                         pop_valid,
+    input tclass_t                                      pop_class,
+    input logic    [DESC_INDEX_W-1:0]                   pop_index,
+    input logic                                         pop_taken,
+    input tclass_t                                      pending_class,
+    input logic    [ NUM_CLASSES-1:0]                   class_ready,
+    input logic                                         release_valid,
+    input logic    [DESC_INDEX_W-1:0]                   release_index,
+    input logic    [     COUNT_W-1:0]                   free_count,
+    input logic                                         return_apply,
+    input logic    [             1:0]                   return_frames,
+    input tclass_t [             1:0]                   return_class,
+    input logic    [             1:0][DESC_INDEX_W-1:0] return_index,
+    input logic    [             1:0]                   start_valid,
+    input logic    [             1:0]                   start_held,
+    input logic    [             1:0]                   start_release
 );
 
   // shadow state: which indices are held and the order of each class
-  logic             held   [DESC_PER_PORT];
-  logic [SEQ_W-1:0] order  [DESC_PER_PORT];
-  logic [SEQ_W-1:0] enq_seq[  NUM_CLASSES];
-  logic [SEQ_W-1:0] pop_seq[  NUM_CLASSES];
+  logic             held   [ DESC_COUNT];
+  logic [SEQ_W-1:0] order  [ DESC_COUNT];
+  logic [SEQ_W-1:0] enq_seq[NUM_CLASSES];
+  logic [SEQ_W-1:0] pop_seq[NUM_CLASSES];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int i = 0; i < DESC_PER_PORT; i++) held[i] <= 1'b0;
+      for (int i = 0; i < DESC_COUNT; i++) held[i] <= 1'b0;
       for (int c = 0; c < NUM_CLASSES; c++) begin
         enq_seq[c] <= '0;
         pop_seq[c] <= '0;
@@ -113,7 +115,7 @@ module nt_egress_queue_check
   end
 
   free_count_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) free_count <= COUNT_W'(DESC_PER_PORT));
+  assert property (@(posedge clk) disable iff (!rst_n) free_count <= COUNT_W'(DESC_COUNT));
 
   // descriptors held, counted from the hand-outs and the frees
   logic [COUNT_W-1:0] held_count;
@@ -128,12 +130,12 @@ module nt_egress_queue_check
 
   free_count_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
-      free_count == COUNT_W'(DESC_PER_PORT) - held_count)
+      free_count == COUNT_W'(DESC_COUNT) - held_count)
   else $error("free count %0d with %0d descriptors held", free_count, held_count);
 
   // descriptors in their class lists, from enqueues, pops taken and frames handed back
-  logic              listed     [DESC_PER_PORT];
-  logic [DESC_W-1:0] read_index;
+  logic                    listed     [DESC_COUNT];
+  logic [DESC_INDEX_W-1:0] read_index;
 
   always_ff @(posedge clk) begin
     if (pop_valid) begin
@@ -143,7 +145,7 @@ module nt_egress_queue_check
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int i = 0; i < DESC_PER_PORT; i++) listed[i] <= 1'b0;
+      for (int i = 0; i < DESC_COUNT; i++) listed[i] <= 1'b0;
     end else begin
       if (pop_taken) listed[read_index] <= 1'b0;
       for (int k = 0; k < 2; k++) begin

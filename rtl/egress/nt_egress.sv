@@ -4,6 +4,8 @@ module nt_egress
 #(
     parameter int NUM_PORTS = 8,
     parameter int GCL_DEPTH = 64,
+    parameter int POOL_CELLS = TOTAL_CELLS,
+    parameter int DESC_COUNT = DESC_PER_PORT,
     localparam int NUM_BANKS = NUM_PORTS / 2,
     localparam int NUM_CHANNELS = 2 * NUM_PORTS + 1
 ) (
@@ -28,7 +30,8 @@ module nt_egress
 );
 
   localparam int HOST_CHANNEL = 2 * NUM_PORTS;
-  localparam int CELLS_PER_BANK = TOTAL_CELLS / NUM_BANKS;
+  localparam int CELLS_PER_BANK = POOL_CELLS / NUM_BANKS;
+  localparam int DESC_INDEX_W = $clog2(DESC_COUNT);
   localparam int KEY_W = 8;
   localparam int READ_COUNT_W = 4;
 
@@ -39,6 +42,18 @@ module nt_egress
 
   localparam int GCL_INDEX_W = $clog2(GCL_DEPTH);
   localparam int NB_W = (NUM_BANKS <= 2) ? 1 : $clog2(NUM_BANKS);
+
+  // the read counts take the low bits of a cell index and the free lists wrap their RAM pointers,
+  // so both sizes are powers of two
+  if (POOL_CELLS < 4096 || POOL_CELLS > TOTAL_CELLS || (POOL_CELLS & (POOL_CELLS - 1)) != 0)
+  begin : g_bad_pool
+    $error("POOL_CELLS must be a power of two in 4096 to TOTAL_CELLS");
+  end
+
+  if (DESC_COUNT < 8 || DESC_COUNT > DESC_PER_PORT || (DESC_COUNT & (DESC_COUNT - 1)) != 0)
+  begin : g_bad_desc_count
+    $error("DESC_COUNT must be a power of two in 8 to DESC_PER_PORT");
+  end
 
   // the egress block reads only the per-port transmit fields
   logic unused_cfg;
@@ -156,7 +171,9 @@ module nt_egress
   // links between the destinations and their channels
   logic [MAX_DEST-1:0] drop_link;
 
-  nt_egress_channel_if channel_link[NUM_CHANNELS] ();
+  nt_egress_channel_if #(
+      .DESC_INDEX_W(DESC_INDEX_W)
+  ) channel_link[NUM_CHANNELS] ();
 
   // queues and schedulers
   for (genvar q = 0; q < MAX_DEST; q++) begin : g_dest
@@ -194,8 +211,9 @@ module nt_egress
       end
 
       nt_egress_dest #(
-          .DEST     (q),
-          .GCL_DEPTH(GCL_DEPTH)
+          .DEST      (q),
+          .GCL_DEPTH (GCL_DEPTH),
+          .DESC_COUNT(DESC_COUNT)
       ) u_dest (
           .clk                (clk),
           .rst_n              (rst_n),
@@ -246,7 +264,8 @@ module nt_egress
         .NUM_PORTS   (NUM_PORTS),
         .CHANNEL     (r),
         .KEY_W       (KEY_W),
-        .BANK_INDEX_W(NB_W)
+        .BANK_INDEX_W(NB_W),
+        .DESC_INDEX_W(DESC_INDEX_W)
     ) u_channel (
         .clk         (clk),
         .rst_n       (rst_n),

@@ -6,6 +6,7 @@ module nt_egress_channel
     parameter int CHANNEL = 0,
     parameter int KEY_W = 8,
     parameter int BANK_INDEX_W = 2,
+    parameter int DESC_INDEX_W = DESC_W,
     localparam int NUM_BANKS = NUM_PORTS / 2
 ) (
     input  logic                                                           clk,
@@ -121,10 +122,11 @@ module nt_egress_channel
       || (edit_valid && edit_ready && edit_sop && strip_marked);
 
   nt_egress_reader #(
-      .NUM_BANKS  (NUM_BANKS),
-      .START_CELLS(START_CELLS),
-      .PREEMPTABLE(KIND == 1),
-      .KEY_W      (KEY_W)
+      .NUM_BANKS   (NUM_BANKS),
+      .START_CELLS (START_CELLS),
+      .PREEMPTABLE (KIND == 1),
+      .KEY_W       (KEY_W),
+      .DESC_INDEX_W(DESC_INDEX_W)
   ) u_reader (
       .clk            (clk),
       .rst_n          (rst_n),

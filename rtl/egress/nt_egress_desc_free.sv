@@ -1,39 +1,41 @@
 module nt_egress_desc_free
   import nt_pkg::*;
 #(
-    localparam int COUNT_W = DESC_W + 1,
+    parameter int DESC_COUNT = DESC_PER_PORT,
+    localparam int DESC_INDEX_W = $clog2(DESC_COUNT),
+    localparam int COUNT_W = DESC_INDEX_W + 1,
     localparam int STASH_DEPTH = 2
 ) (
-    input  logic               clk,
-    input  logic               rst_n,
-    input  logic               alloc,
-    output logic               alloc_ok,
-    output logic [ DESC_W-1:0] alloc_index,
-    input  logic               release_valid,
-    input  logic [ DESC_W-1:0] release_index,
-    output logic [COUNT_W-1:0] free_count
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    alloc,
+    output logic                    alloc_ok,
+    output logic [DESC_INDEX_W-1:0] alloc_index,
+    input  logic                    release_valid,
+    input  logic [DESC_INDEX_W-1:0] release_index,
+    output logic [     COUNT_W-1:0] free_count
 );
 
   // never-used indices
   logic [COUNT_W-1:0] fresh_count;
   logic               fresh_left;
 
-  assign fresh_left = fresh_count != COUNT_W'(DESC_PER_PORT);
+  assign fresh_left = fresh_count != COUNT_W'(DESC_COUNT);
 
   // freed indices: a RAM fifo behind a two-entry stash
-  logic [ DESC_W-1:0] ram_write_ptr;
-  logic [ DESC_W-1:0] ram_read_ptr;
-  logic [COUNT_W-1:0] ram_count;
-  logic               ram_read;
-  logic               ram_read_pending;
-  logic [ DESC_W-1:0] ram_read_data;
-  logic               ram_write;
+  logic [DESC_INDEX_W-1:0] ram_write_ptr;
+  logic [DESC_INDEX_W-1:0] ram_read_ptr;
+  logic [     COUNT_W-1:0] ram_count;
+  logic                    ram_read;
+  logic                    ram_read_pending;
+  logic [DESC_INDEX_W-1:0] ram_read_data;
+  logic                    ram_write;
 
-  logic [ DESC_W-1:0] stash            [STASH_DEPTH];
-  logic [        1:0] stash_count;
-  logic               stash_pop;
-  logic               direct;
-  logic [        1:0] stash_after_pop;
+  logic [DESC_INDEX_W-1:0] stash            [STASH_DEPTH];
+  logic [             1:0] stash_count;
+  logic                    stash_pop;
+  logic                    direct;
+  logic [             1:0] stash_after_pop;
 
   assign stash_pop = alloc && !fresh_left && stash_count != '0;
   assign stash_after_pop = stash_count - 2'(stash_pop);
@@ -45,11 +47,11 @@ module nt_egress_desc_free
   assign ram_read = ram_count != '0 && (stash_after_pop + 2'(ram_read_pending)) < 2'(STASH_DEPTH);
 
   assign alloc_ok = fresh_left || stash_count != '0;
-  assign alloc_index = fresh_left ? fresh_count[DESC_W-1:0] : stash[0];
+  assign alloc_index = fresh_left ? fresh_count[DESC_INDEX_W-1:0] : stash[0];
 
   nt_ram_1r1w #(
-      .DEPTH(DESC_PER_PORT),
-      .WIDTH(DESC_W)
+      .DEPTH(DESC_COUNT),
+      .WIDTH(DESC_INDEX_W)
   ) u_free_ram (
       .clk            (clk),
       .write_enable   (ram_write),
@@ -68,7 +70,7 @@ module nt_egress_desc_free
       ram_read_ptr <= '0;
       ram_count <= '0;
       ram_read_pending <= 1'b0;
-      free_count <= COUNT_W'(DESC_PER_PORT);
+      free_count <= COUNT_W'(DESC_COUNT);
     end else begin
       if (alloc && fresh_left) begin
         fresh_count <= fresh_count + 1'b1;
@@ -86,8 +88,8 @@ module nt_egress_desc_free
   end
 
   // stash, shifted toward entry 0
-  logic [DESC_W-1:0] stash_in;
-  logic              stash_push;
+  logic [DESC_INDEX_W-1:0] stash_in;
+  logic                    stash_push;
 
   assign stash_push = direct || ram_read_pending;
   assign stash_in   = ram_read_pending ? ram_read_data : release_index;

@@ -3,7 +3,9 @@ module nt_egress_dest
   import nt_sched_pkg::*;
 #(
     parameter int DEST = 0,
-    parameter int GCL_DEPTH = 64
+    parameter int GCL_DEPTH = 64,
+    parameter int DESC_COUNT = DESC_PER_PORT,
+    localparam int DESC_INDEX_W = $clog2(DESC_COUNT)
 ) (
     input  logic                                       clk,
     input  logic                                       rst_n,
@@ -20,32 +22,32 @@ module nt_egress_dest
     output logic                                       tx_overrun
 );
 
-  logic    [NUM_CLASSES-1:0]             class_ready;
-  logic    [NUM_CLASSES-1:0]             class_queued;
-  logic                                  pop_valid;
-  tclass_t                               pop_class;
-  desc_t                                 pop_desc;
-  logic    [            1:0]             dest_want_frame;
-  logic    [            1:0]             dest_want_discard;
-  logic    [            1:0]             dest_take_pick;
-  logic    [            1:0]             dest_withdrawing;
-  logic    [            1:0]             dest_start_valid;
-  logic    [            1:0][DESC_W-1:0] dest_start_index;
-  logic    [            1:0]             dest_return_valid;
-  logic                                  return_second;
-  logic                                  return_apply;
-  logic                                  return_busy;
-  logic                                  pop_commit;
-  logic    [      DUR_W-1:0]             head_duration     [NUM_CLASSES];
-  logic    [NUM_CLASSES-1:0]             class_eligible;
+  logic    [ NUM_CLASSES-1:0]                   class_ready;
+  logic    [ NUM_CLASSES-1:0]                   class_queued;
+  logic                                         pop_valid;
+  tclass_t                                      pop_class;
+  desc_t                                        pop_desc;
+  logic    [             1:0]                   dest_want_frame;
+  logic    [             1:0]                   dest_want_discard;
+  logic    [             1:0]                   dest_take_pick;
+  logic    [             1:0]                   dest_withdrawing;
+  logic    [             1:0]                   dest_start_valid;
+  logic    [             1:0][DESC_INDEX_W-1:0] dest_start_index;
+  logic    [             1:0]                   dest_return_valid;
+  logic                                         return_second;
+  logic                                         return_apply;
+  logic                                         return_busy;
+  logic                                         pop_commit;
+  logic    [       DUR_W-1:0]                   head_duration     [NUM_CLASSES];
+  logic    [ NUM_CLASSES-1:0]                   class_eligible;
 
   // scheduler handoff
-  logic    [            1:0]             sched_load;
-  desc_t                                 sched_desc;
-  logic    [     DESC_W-1:0]             sched_index;
-  tclass_t                               sched_class;
-  logic                                  sched_discard;
-  logic                                  enq_fresh;
+  logic    [             1:0]                   sched_load;
+  desc_t                                        sched_desc;
+  logic    [DESC_INDEX_W-1:0]                   sched_index;
+  tclass_t                                      sched_class;
+  logic                                         sched_discard;
+  logic                                         enq_fresh;
 
   // The host has one reader, which the block connects to both places, so only the express place
   // is driven and read.
@@ -58,7 +60,7 @@ module nt_egress_dest
     assign dest_take_pick    = {1'b0, express.take_pick};
     assign dest_withdrawing  = {1'b0, express.withdrawing};
     assign dest_start_valid  = {1'b0, express.start_valid};
-    assign dest_start_index  = {DESC_W'(0), express.start_index};
+    assign dest_start_index  = {DESC_INDEX_W'(0), express.start_index};
     assign dest_return_valid = {1'b0, express.return_valid};
     assign express.return_done = return_apply;
 
@@ -115,7 +117,9 @@ module nt_egress_dest
 
   assign enq_fresh = alone_two_ago;
 
-  nt_egress_queue u_queue (
+  nt_egress_queue #(
+      .DESC_COUNT(DESC_COUNT)
+  ) u_queue (
       .clk           (clk),
       .rst_n         (rst_n),
       .enq_valid     (enq.valid && enq.dest[DEST]),

@@ -2,66 +2,68 @@ module nt_egress_queue
   import nt_pkg::*;
   import nt_sched_pkg::*;
 #(
-    localparam int COUNT_W   = DESC_W + 1,
-    localparam int DESC_BITS = $bits(desc_t)
+    parameter  int DESC_COUNT = DESC_PER_PORT,
+    localparam int DESC_INDEX_W    = $clog2(DESC_COUNT),
+    localparam int COUNT_W    = DESC_INDEX_W + 1,
+    localparam int DESC_BITS  = $bits(desc_t)
 ) (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  logic                      enq_valid,
-    input  tclass_t                   enq_class,
-    input  desc_t                     enq_desc,
-    output logic                      desc_avail,
-    output logic    [NUM_CLASSES-1:0] class_ready,
-    output logic    [NUM_CLASSES-1:0] class_queued,
-    input  logic                      pop_valid,
-    input  tclass_t                   pop_class,
-    input  logic                      pop_commit,
-    input  logic                      pop_discard,
-    output desc_t                     pop_desc,
-    output logic    [     DESC_W-1:0] pop_desc_index,
-    output logic    [      DUR_W-1:0] head_duration [NUM_CLASSES],
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       enq_valid,
+    input  tclass_t                    enq_class,
+    input  desc_t                      enq_desc,
+    output logic                       desc_avail,
+    output logic    [ NUM_CLASSES-1:0] class_ready,
+    output logic    [ NUM_CLASSES-1:0] class_queued,
+    input  logic                       pop_valid,
+    input  tclass_t                    pop_class,
+    input  logic                       pop_commit,
+    input  logic                       pop_discard,
+    output desc_t                      pop_desc,
+    output logic    [DESC_INDEX_W-1:0] pop_desc_index,
+    output logic    [       DUR_W-1:0] head_duration [NUM_CLASSES],
 
     // frames that started on their MAC, whose descriptors are now free
-    input logic [1:0]             start_valid,
-    input logic [1:0][DESC_W-1:0] start_index,
+    input logic [1:0]                   start_valid,
+    input logic [1:0][DESC_INDEX_W-1:0] start_index,
 
     // frames handed back unstarted, the older one first
-    input  logic                      return_valid,
-    input  logic    [1:0]             return_frames,
-    input  tclass_t [1:0]             return_class,
-    input  logic    [1:0][DESC_W-1:0] return_index,
-    input  logic    [1:0][ LEN_W-1:0] return_length,
-    output logic                      return_apply
+    input  logic                            return_valid,
+    input  logic    [1:0]                   return_frames,
+    input  tclass_t [1:0]                   return_class,
+    input  logic    [1:0][DESC_INDEX_W-1:0] return_index,
+    input  logic    [1:0][       LEN_W-1:0] return_length,
+    output logic                            return_apply
 );
 
-  logic    [     DESC_W-1:0] head               [NUM_CLASSES];
-  logic    [     DESC_W-1:0] tail               [NUM_CLASSES];
-  logic    [    COUNT_W-1:0] count              [NUM_CLASSES];
+  logic    [DESC_INDEX_W-1:0] head               [NUM_CLASSES];
+  logic    [DESC_INDEX_W-1:0] tail               [NUM_CLASSES];
+  logic    [     COUNT_W-1:0] count              [NUM_CLASSES];
 
   // a pop reads the head and takes effect in the next cycle, if the scheduler commits it
-  logic                      pending;
-  tclass_t                   pending_class;
-  logic    [     DESC_W-1:0] pending_index;
-  logic                      pending_stale;
-  logic    [     DESC_W-1:0] stale_link;
-  logic    [      DUR_W-1:0] stale_duration;
-  logic                      pop_taken;
+  logic                       pending;
+  tclass_t                    pending_class;
+  logic    [DESC_INDEX_W-1:0] pending_index;
+  logic                       pending_stale;
+  logic    [DESC_INDEX_W-1:0] stale_link;
+  logic    [       DUR_W-1:0] stale_duration;
+  logic                       pop_taken;
 
-  logic                      alloc_ok;
-  logic    [     DESC_W-1:0] alloc_index;
-  logic                      release_valid;
-  logic    [     DESC_W-1:0] release_index;
-  logic    [    COUNT_W-1:0] free_count;
-  logic                      enq_write;
-  logic    [     DESC_W-1:0] link_read_data;
-  logic    [      DUR_W-1:0] link_read_duration;
-  logic    [      DUR_W-1:0] enq_duration;
-  logic    [     DESC_W-1:0] pop_index;
-  logic                      same_class;
+  logic                       alloc_ok;
+  logic    [DESC_INDEX_W-1:0] alloc_index;
+  logic                       release_valid;
+  logic    [DESC_INDEX_W-1:0] release_index;
+  logic    [     COUNT_W-1:0] free_count;
+  logic                       enq_write;
+  logic    [DESC_INDEX_W-1:0] link_read_data;
+  logic    [       DUR_W-1:0] link_read_duration;
+  logic    [       DUR_W-1:0] enq_duration;
+  logic    [DESC_INDEX_W-1:0] pop_index;
+  logic                       same_class;
 
   // the tail of a class keeps its link entry while its descriptor is held, popped or not, so that
   // a frame handed back finds the frames enqueued after it
-  logic    [NUM_CLASSES-1:0] tail_live;
+  logic    [ NUM_CLASSES-1:0] tail_live;
 
   assign enq_write = enq_valid && alloc_ok;
   assign pop_index = head[pop_class];
@@ -72,7 +74,9 @@ module nt_egress_queue
   // duration is known in the cycle the head moves
   assign enq_duration = wire_duration(enq_desc.length, SELECT_EXTRA_BYTES);
 
-  nt_egress_desc_free u_free (
+  nt_egress_desc_free #(
+      .DESC_COUNT(DESC_COUNT)
+  ) u_free (
       .clk          (clk),
       .rst_n        (rst_n),
       .alloc        (enq_valid),
@@ -87,7 +91,7 @@ module nt_egress_queue
 
   // descriptors and their links
   nt_ram_1r1w #(
-      .DEPTH(DESC_PER_PORT),
+      .DEPTH(DESC_COUNT),
       .WIDTH(DESC_BITS)
   ) u_desc_ram (
       .clk            (clk),
@@ -101,8 +105,8 @@ module nt_egress_queue
   );
 
   nt_ram_1r1w #(
-      .DEPTH(DESC_PER_PORT),
-      .WIDTH(DESC_W + DUR_W)
+      .DEPTH(DESC_COUNT),
+      .WIDTH(DESC_INDEX_W + DUR_W)
   ) u_link_ram (
       .clk            (clk),
       .write_enable   (enq_write && tail_live[enq_class]),
@@ -141,10 +145,10 @@ module nt_egress_queue
   // A discarded frame frees its descriptor once its pop takes effect, and a sent frame once its
   // MAC takes the sop beat, because until then it can be handed back. A start waits here while a
   // discard or the other reader's start goes first.
-  logic              discard_release;
-  logic [       1:0] start_held;
-  logic [DESC_W-1:0] start_held_index[2];
-  logic [       1:0] start_release;
+  logic                    discard_release;
+  logic [             1:0] start_held;
+  logic [DESC_INDEX_W-1:0] start_held_index[2];
+  logic [             1:0] start_release;
 
   assign discard_release  = pop_taken && pop_discard;
   assign start_release[0] = !discard_release && start_held[0];

@@ -5,6 +5,7 @@ module nt_egress_reader
     parameter int START_CELLS = 3,
     parameter bit PREEMPTABLE = 1'b0,
     parameter int KEY_W = 8,
+    parameter int DESC_INDEX_W = DESC_W,
     localparam int SLOT_W = 3,
     localparam int SLOTS = 2 ** SLOT_W,
     localparam int URGENT_CELLS = 5,
@@ -18,7 +19,7 @@ module nt_egress_reader
     // scheduler
     input  logic    load,
     input  desc_t   load_desc,
-    input  logic    [DESC_W-1:0] load_index,
+    input  logic    [DESC_INDEX_W-1:0] load_index,
     input  tclass_t load_class,
     input  logic    load_discard,
     input  logic    load_fresh,
@@ -64,20 +65,20 @@ module nt_egress_reader
     input  logic                          frame_done,
 
     // start on the MAC and the descriptor freed by it
-    input  logic               mac_start,
-    output logic               start_valid,
-    output logic [DESC_W-1:0]  start_index,
+    input  logic                     mac_start,
+    output logic                     start_valid,
+    output logic [DESC_INDEX_W-1:0]  start_index,
 
     // frames handed back when the offered sop beat fails its start permit
-    input  logic                           permit_fail,
-    output logic                           permit_hold,
-    output logic                           withdrawing,
-    output logic                           return_valid,
-    output logic    [     1:0]             return_frames,
-    output tclass_t [     1:0]             return_class,
-    output logic    [     1:0][DESC_W-1:0] return_index,
-    output logic    [     1:0][ LEN_W-1:0] return_length,
-    input  logic                           return_done,
+    input  logic                                 permit_fail,
+    output logic                                 permit_hold,
+    output logic                                 withdrawing,
+    output logic                                 return_valid,
+    output logic    [     1:0]                   return_frames,
+    output tclass_t [     1:0]                   return_class,
+    output logic    [     1:0][DESC_INDEX_W-1:0] return_index,
+    output logic    [     1:0][       LEN_W-1:0] return_length,
+    input  logic                                 return_done,
 
     // a read counts toward the cell's copies only once its frame has started
     output logic                   read_counts,
@@ -92,10 +93,10 @@ module nt_egress_reader
   localparam int FIRST_AGE_W = 2;
 
   typedef struct packed {
-    desc_t             desc;
-    logic [DESC_W-1:0] index;
-    tclass_t           tclass;
-    logic [SEQ_W-1:0]  base;
+    desc_t                   desc;
+    logic [DESC_INDEX_W-1:0] index;
+    tclass_t                 tclass;
+    logic [SEQ_W-1:0]        base;
   } frame_entry_t;
 
   // read side

@@ -64,13 +64,16 @@ PNR_HOLD_MARGIN_buffer = 30
 # and the port delays already count 100 ps of a neighbour's tree, so the value is 352 ps less 100 ps.
 PNR_NEIGHBOUR_LATENCY_buffer = 252
 
-# The whole egress block holds 1,072 macros at four ports, because its read counts follow the pool and its
-# queues the descriptors a port, both package constants, so make pnr lays out its parts below in its place.
-# The entry stays for the synthesis of the whole block, whose size its first step gives, and its
-# utilization has not been tried in a layout.
+# The whole egress block at four ports takes a pool of 4,096 cells, as the buffer does, and 512 descriptors
+# a port, the least count at which each queue RAM passes 4,096 bits and so stays in macros as in the
+# bridge. Its own tree was not known before its first run, so the port delays follow the neighbour of the
+# stream filters and gates, a unit of like size, and the outputs are repaired as there.
 PNR_TOP_egress = nt_egress
-PNR_PARAMS_egress = NUM_PORTS=4 GCL_DEPTH=16
-PNR_UTIL_egress = 40
+PNR_PARAMS_egress = NUM_PORTS=4 GCL_DEPTH=16 POOL_CELLS=4096 DESC_COUNT=512
+PNR_UTIL_egress = 35
+PNR_NEIGHBOUR_LATENCY_egress = 436
+PNR_HOLD_MARGIN_egress = 30
+PNR_PORT_HOLD_MARGIN_egress = 100
 
 # egress parts, as nt_egress instantiates them at four ports and 16 gate list entries
 PNR_TOP_egress_gates = nt_gate_list

@@ -3,13 +3,16 @@ module tb_nt_egress;
 
   parameter int NUM_PORTS = 8;
   parameter int RANDOM_FRAMES = 3000;
+  parameter int GCL_DEPTH = 64;
+  parameter int POOL_CELLS = TOTAL_CELLS;
+  parameter int DESC_COUNT = DESC_PER_PORT;
 
   localparam int NUM_BANKS = NUM_PORTS / 2;
   localparam int NUM_CHANNELS = 2 * NUM_PORTS + 1;
   localparam int HOST_CHANNEL = 2 * NUM_PORTS;
   // urgency key width of the bank arbitration
   localparam int KEY_W = 8;
-  localparam int CELLS_PER_BANK = TOTAL_CELLS / NUM_BANKS;
+  localparam int CELLS_PER_BANK = POOL_CELLS / NUM_BANKS;
   localparam int INIT_CYCLES = ((CELLS_PER_BANK < 128) ? CELLS_PER_BANK : 128) + 16;
   localparam int SOP_LATENCY_LIMIT = 10;
   localparam int WATCHDOG_CYCLES = 3_000_000;
@@ -82,7 +85,10 @@ module tb_nt_egress;
   logic [nt_regs_pkg::IRQ_W-1:nt_regs_pkg::IRQ_UNIT_FIRST] irq_event;
 
   nt_egress #(
-      .NUM_PORTS(NUM_PORTS)
+      .NUM_PORTS (NUM_PORTS),
+      .GCL_DEPTH (GCL_DEPTH),
+      .POOL_CELLS(POOL_CELLS),
+      .DESC_COUNT(DESC_COUNT)
   ) dut (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -1336,27 +1342,27 @@ module tb_nt_egress;
              expect_drops[1], expect_drops[2], drop_events[3]);
   endtask
 
-  // transmit disabled: a queue fills to all 2,048 descriptors and desc_avail falls at three
+  // transmit disabled: a queue fills to all its descriptors and desc_avail falls at three
   task automatic scenario_fill(int q);
     port_mask_t dest = port_mask_t'(1) << q;
     configure(1'b0);
     cfg.port[q].tx_enable = 1'b0;
     check_priority = 1'b1;
-    for (int n = 0; n < DESC_PER_PORT; n++) begin
+    for (int n = 0; n < DESC_COUNT; n++) begin
       // the last three ride on the margin that desc_avail leaves for enqueues in flight
-      new_and_enqueue(60, $urandom_range(NUM_BANKS - 1), dest, -1, n >= DESC_PER_PORT - 3);
-      if (desc_avail[q] != (n + 1 <= DESC_PER_PORT - 4)) begin
+      new_and_enqueue(60, $urandom_range(NUM_BANKS - 1), dest, -1, n >= DESC_COUNT - 3);
+      if (desc_avail[q] != (n + 1 <= DESC_COUNT - 4)) begin
         fail($sformatf("fill: desc_avail %0b after %0d enqueues", desc_avail[q], n + 1));
       end
     end
     wait_cycles(50);
-    if (copies_sent + DESC_PER_PORT != copies_enqueued) fail("fill: a frame left while disabled");
+    if (copies_sent + DESC_COUNT != copies_enqueued) fail("fill: a frame left while disabled");
     for (int r = 0; r < NUM_CHANNELS; r++) last_sop[r] = cycle;
     cfg.port[q].tx_enable = 1'b1;
     drain("fill", 1'b0);
     if (!desc_avail[q]) fail("fill: desc_avail low after the queue drained");
     check_priority = 1'b0;
-    $display("fill: port %0d held %0d descriptors", q, DESC_PER_PORT);
+    $display("fill: port %0d held %0d descriptors", q, DESC_COUNT);
   endtask
 
   // every express reader and the host hold long frames on one first bank and their MACs
@@ -1527,6 +1533,28 @@ module tb_nt_egress;
   endtask
 
 
+  // scenarios named by +scenario, where all stands for every scenario but strip and third
+  string scenario_names[$];
+
+  function automatic bit runs(string name);
+    foreach (scenario_names[i]) begin
+      if (scenario_names[i] == name) return 1'b1;
+      if (scenario_names[i] == "all" && name != "strip" && name != "third") return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void split_names(string text, ref string names[$]);
+    int start = 0;
+    names.delete();
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || text.getc(i) == ",") begin
+        names.push_back(text.substr(start, i - 1));
+        start = i + 1;
+      end
+    end
+  endfunction
+
   initial begin
     int unsigned init_cycles;
     string scenario;
@@ -1550,10 +1578,12 @@ module tb_nt_egress;
       end
       drop_events[q] = 0;
     end
-    // +scenario=strip and +scenario=third run scenarios that the full run leaves out for run time
+    // +scenario=strip and +scenario=third run scenarios that the full run leaves out for run time,
+    // and a list such as +scenario=fill,random runs those alone
     if (!$value$plusargs("scenario=%s", scenario)) begin
       scenario = "all";
     end
+    split_names(scenario, scenario_names);
     trace = $test$plusargs("trace");
     check_gap = 1'b1;
     repeat (4) @(negedge clk);
@@ -1570,28 +1600,28 @@ module tb_nt_egress;
     $display("init: clear_done after %0d cycles (limit %0d)", init_cycles, INIT_CYCLES);
     clear_read_figures();
 
-    if (scenario == "all" || scenario == "latency") scenario_latency();
-    if (scenario == "all" || scenario == "fill") begin
+    if (runs("latency")) scenario_latency();
+    if (runs("fill")) begin
       scenario_fill(2);
       scenario_fill(HOST_PORT);
     end
-    if (scenario == "all" || scenario == "worst") scenario_worst();
-    if (scenario == "all" || scenario == "busy") scenario_busy_banks();
-    if (scenario == "all" || scenario == "random") scenario_random();
-    if (scenario == "all" || scenario == "full") scenario_full_load();
-    if (scenario == "all" || scenario == "line") scenario_line_rate();
-    if (scenario == "strip") scenario_strip_rate();
-    if (scenario == "all" || scenario == "stack") scenario_tag_stack();
-    if (scenario == "all" || scenario == "link") scenario_link_fault();
-    if (scenario == "all" || scenario == "aligned") scenario_aligned();
-    if (scenario == "all" || scenario == "pop") scenario_pop();
-    if (scenario == "third") begin
+    if (runs("worst")) scenario_worst();
+    if (runs("busy")) scenario_busy_banks();
+    if (runs("random")) scenario_random();
+    if (runs("full")) scenario_full_load();
+    if (runs("line")) scenario_line_rate();
+    if (runs("strip")) scenario_strip_rate();
+    if (runs("stack")) scenario_tag_stack();
+    if (runs("link")) scenario_link_fault();
+    if (runs("aligned")) scenario_aligned();
+    if (runs("pop")) scenario_pop();
+    if (runs("third")) begin
       scenario_third_cells(1'b1);
       scenario_third_cells(1'b0);
     end
-    if (scenario == "all" || scenario == "boundary") scenario_boundary();
-    if (scenario == "all" || scenario == "popgap") scenario_pop_gap();
-    if (scenario == "all" || scenario == "reset") scenario_reset();
+    if (runs("boundary")) scenario_boundary();
+    if (runs("popgap")) scenario_pop_gap();
+    if (runs("reset")) scenario_reset();
 
     $display(
         "eop to sop: %0d queued frames after an eop, worst %0d cycles (limit %0d, one more for %0d stripped frames behind frames of up to %0d cells), %0d of them stripped, %0d late",

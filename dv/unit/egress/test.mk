@@ -17,6 +17,16 @@ egress_4p_FLAGS = -GNUM_PORTS=4 -MAKEFLAGS OPT_FAST=-O1
 egress_4p_TIMEOUT = 1800
 $(eval $(call unit_test,egress_4p))
 
+# the sizes of the layout: 16 gate list entries, a pool of 4,096 cells and 512 descriptors a port,
+# with the scenarios that meet those sizes
+egress_4p_reduced_TOP = $(egress_TOP)
+egress_4p_reduced_FILES = $(egress_FILES)
+egress_4p_reduced_FLAGS = -GNUM_PORTS=4 -GGCL_DEPTH=16 -GPOOL_CELLS=4096 -GDESC_COUNT=512 \
+  -MAKEFLAGS OPT_FAST=-O1
+egress_4p_reduced_ARGS = +scenario=fill,random,reset
+egress_4p_reduced_TIMEOUT = 1800
+$(eval $(call unit_test,egress_4p_reduced))
+
 # a seed whose line-rate scenario meets the transmit gap after a short last cell
 egress_seed21_BUILD = egress
 egress_seed21_SEED = 21

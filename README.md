@@ -31,7 +31,7 @@ doc/known_issues.rst lists every known weakness.
 
 ## Release 1.0
 
-Release 1.0 holds every feature above in RTL, each with its unit tests and with top-level tests against the reference model, in the default build (eight ports), the minimum build (four ports) and the maximum build. The CI command of section Build and test checks the release on every run: lint and synthesis lint of the three builds, 45 unit tests and 76 top-level tests under the default simulator, the same tests under Verilator with line, branch and cover point coverage, 21 proof jobs of the invariants and the bounds, and 70 mutant rows. Synthesis (`make synth`), the layout of each unit (`make pnr`, `make pnr-eq`), the netlist checks (`make netlist-test`, `make netlist-xstart`), the protocol models (`make model`) and the equivalence proofs of surviving mutants (`make mutant-proofs`) run outside CI, because they take hours or need the layout flow, and their last figures are in the sections below.
+Release 1.0 holds every feature above in RTL, each with its unit tests and with top-level tests against the reference model, in the default build (eight ports), the minimum build (four ports) and the maximum build. The CI command of section Build and test checks the release on every run: lint and synthesis lint of the three builds, 46 unit tests and 76 top-level tests under the default simulator, the same tests under Verilator with line, branch and cover point coverage, 21 proof jobs of the invariants and the bounds, and 70 mutant rows. Synthesis (`make synth`), the layout of each unit (`make pnr`, `make pnr-eq`), the netlist checks (`make netlist-test`, `make netlist-xstart`), the protocol models (`make model`) and the equivalence proofs of surviving mutants (`make mutant-proofs`) run outside CI, because they take hours or need the layout flow, and their last figures are in the sections below.
 
 Two targets are not met in this release, and doc/known_issues.rst gives each with its best figure: the layout of the stream filters and gates, which misses hold at the fast corner by 29.0 ps on output ports, and the time of the CI command on a two-core machine. The clock is met by the synthesis estimate with less than 100 ps to spare on six paths, in a synthesis of the design before its last five changes (section Measured results). The other entries of that list are limits of the design or of its verification, each with its reason.
 
@@ -145,7 +145,7 @@ The test command is:
 make lint test elab coverage formal mutants
 ```
 
-`.ci/run` installs the packages it needs (tshark, zlib, lcov and scapy) and runs that command: lint and synthesis lint of three builds, 45 unit tests and 76 top-level tests under the default simulator, the same tests under Verilator with line, branch and cover point coverage, 21 proof jobs and 70 mutant rows. It closes with the wall and processor time of the command and the count of checks that passed and failed. `CI_STEPS` replaces the list of steps for a run by hand. Tests that fail for a reason listed in doc/known_issues.rst are named in `dv/known_failures.txt` and reported apart without failing the run. `make test SIM=verilator` runs the tests under Verilator instead of the default simulator. Outside CI, `make model` runs the protocol models, `make synth` the synthesis, `make pnr` and `make pnr-eq` the layout of each unit and its equivalence check, and `make netlist-test` and `make netlist-xstart` the netlist checks.
+`.ci/run` installs the packages it needs (tshark, zlib, lcov and scapy) and runs that command: lint and synthesis lint of three builds, 46 unit tests and 76 top-level tests under the default simulator, the same tests under Verilator with line, branch and cover point coverage, 21 proof jobs and 70 mutant rows. It closes with the wall and processor time of the command and the count of checks that passed and failed. `CI_STEPS` replaces the list of steps for a run by hand. Tests that fail for a reason listed in doc/known_issues.rst are named in `dv/known_failures.txt` and reported apart without failing the run. `make test SIM=verilator` runs the tests under Verilator instead of the default simulator. Outside CI, `make model` runs the protocol models, `make synth` the synthesis, `make pnr` and `make pnr-eq` the layout of each unit and its equivalence check, and `make netlist-test` and `make netlist-xstart` the netlist checks.
 
 Every step runs its jobs in parallel on all cores, the longest first. When `test` is asked together with `coverage` or `formal`, their runs and proof jobs join the test step's pool right after its longest test, so that the long runs of every step overlap. The tests of the Verilator check build then run on the coverage step's build of the default parameters and stand for their own coverage runs, so the design is compiled once under Verilator. Unit tests of one design and testbench share a build: a test that names another in `NAME_BUILD` runs that test's executable with its own plusargs (`NAME_ARGS`) and seed, and keeps its own log and coverage data, and a lock lets one test compile the build while the others wait. Under Verilator with coverage the unit builds whose runs are short compile at -O0 (`UNIT_OPT_O0` in dv/unit.mk), because their compile takes most of their time. The mutant step takes each test's result on clean RTL from the test step when that ran on the same sources. Every result line of the pool gives the wall and processor time of its run, which `build/test/NAME.status` also holds.
 
