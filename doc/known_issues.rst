@@ -12,8 +12,6 @@ Targets not met
 
    * - Target
      - State
-   * - Layout of every unit (``make pnr``)
-     - ``make pnr`` lays out each unit alone at reduced sizes, and the egress block by its 13 parts (README, section Layout). Every unit and part but one routes clean and meets setup and hold at both corners. The stream filters and gates (``nt_filter_gate``, 256 meters, 16 list entries, 302 macros) miss hold at BC by 29.0 ps on output ports, in the best of four runs. The first two, with the port delays against the real clock, missed setup at WC on the response output by 29 to 42 ps (and the second, at 40% utilization, by 172.8 ps on an input padded for hold, with 1,339 router violations). The last two give the port delays against a neighbour 436 ps down the tree, as the buffer does. They route clean, meet setup at both corners and hold at WC, and every register and RAM path meets hold at BC, but the outputs miss hold at BC by 30.7 ps without a hold margin and by 29.0 ps with one of 30 ps. One neighbour latency serves both corners in one SDC, and it is the slow corner's, while the unit's own tree at BC is about half as deep, so the BC hold check of the outputs is timed against a neighbour's register clocked later than a BC neighbour's would be. The failing outputs already start at registers, so a neighbour latency per corner, or hold buffers on the outputs against the slow corner's neighbour, remains. No layout figure of the whole bridge is claimed; ``make synth`` gives the synthesis figure of the default build. ``make formal`` proves the properties listed in the test plan, not the whole design.
    * - CI time on a two-core machine
      - The CI must end within 120 minutes on a two-core machine, and it cannot. The last clean-clone run of ``.ci/run`` with an empty HOME took 3,270 s on eight cores and 20,378 s of processor time, so two cores need at least 170 minutes (README, section Build and test, with the time of each part). The run is shorter than before by a third: initialization now takes 528 cycles in place of 16,400 and 32,784, the unit tests that differ only in testbench parameters or seed share their builds, and the short unit builds compile at -O0 under coverage. Meeting the limit needs about 6,500 s less. The default simulator's top-level runs take 5,968 s, about four times the same runs under Verilator, and the Verilator unit builds with coverage take most of the 5,849 s of their step, so the limit could be met only by running part of the tests under one simulator alone in CI, which has not been done. The time under ``taskset`` on two cores was not measured. The aim of half an hour on eight cores is not met either (55 minutes).
 
@@ -25,14 +23,16 @@ Weaknesses
 
    * - Item
      - Reason
+   * - Layout of every unit
+     - ``make pnr`` lays out each unit alone at reduced sizes, and the egress block by its 13 parts (README, section Layout), and every unit and part routes clean and meets setup and hold at both corners. No layout figure of the whole bridge is claimed, and ``make synth`` gives the synthesis figure of the default build. ``make formal`` proves the properties listed in the test plan, not the whole design. The stream filters and gates meet hold at BC on their outputs only with a second hold repair of the outputs against a neighbour 100 ps later than the port delays' (70.2 ps of slack), because the hold repair works on estimates of the clock tree and the routed tree comes out faster. Without it the best of four runs missed by 29.0 ps. The margin of 100 ps was chosen from the 53 ps after the tree in a run stopped in the router and the -29.0 ps of an earlier routed run with the same settings, a drop of 82 ps, and no smaller margin was tried. The whole egress block's layout takes the same repair (entry Egress block layout).
    * - Clock margin at the slow corner
      - ``make synth`` on this version estimates the layout of the default build at 2,495 ps against 2,560 ps (2,173,228 cells, 456,466 registers), so the clock is met with 65 ps to spare. Synthesis aims at 96% of the period (tools/README.rst), and the slacks here are against the period. Six paths keep less than 100 ps: a gate list's admin window, from ``window_fresh`` through the window select into the scheduler's register read (42.9 ps), kept so that the window is never behind its index (egress unit document); the start engine's remainder, ``bit_index`` into ``ns_rem`` (65.0 ps); the deferred count FIFO's ``head_bank`` (88.5 ps); the read count's ``clear_done`` output (93.7 ps); a gate list's ``entry_close_step`` (94.4 ps); and the queue's ``pop_desc_index`` (96.3 ps). Every other listed path keeps at least 102.8 ps. The estimate of the whole design moves between runs of nearly the same design. On this version before its last four changes (the time base's set with an adjustment, the recovery registers' address bits, the stream table size check and the reader's discard rule) it gave 2,633 ps, missed on a path from ``m_axis_tready`` through the host channel's editor into its deferred count FIFO, and with those changes but the reader's 2,585 ps, missed on the shaper credit. An output register with a skid entry in the host port, which took ``m_axis_tready`` off that path, made synthesis report the clock out of reach (4,932 ps, with a high-fanout net of the stream filter left unbuffered), so it was taken back and the path from ``m_axis_tready`` stays as it was. Earlier versions, aimed at the whole period, gave 2,572 to 2,662 ps with a different latest path each time. Units flattened into the top (the stream filters and gates, the recovery functions and the meters) show only when they hold one of the listed paths, so in this run every path of theirs keeps at least 102.8 ps. ``step_ns_next`` into the gate lists stays combinational (entry below), and its paths keep at least 94.4 ps.
    * - Coverage measure
      - ``make coverage``, run whole in CI, reached 99.7% of the RTL's lines (6,658 of 6,675) and 99.4% of its branches (2,726 of 2,742) over 118 tests with coverage data, against 90% of each, and hit 59 of the 60 cover points (``.ci/run`` on this version before its last changes). The missed point, a red frame at a meter with mark-all-frames-red, had been hit by random meter settings that the shorter initialization moved, and ``top_meter`` now sends such frames on purpose and hits it 3 times in the coverage build. A branch is every arm of an if, an else-if chain, a case and a conditional operator, counted once for its place in the source. Seven arms begin with a ``return``, which Verilator 5.052 never counts, so they stay missed whatever the tests do (``reduce_step``, ``charged`` and ``family_rows``). The 16 arms not taken are listed with their reasons in the test plan. Besides the seven, they are the default arms of four state machines and of the host port's receive counter case, the return wait saturation of the buffer's free lists, a ``GATE_STATUS`` write with its error bit clear, a stream gate search ending exactly on a cycle start, and the stream table engine's wait for a read port.
    * - Unknown values accepted by the layout equivalence check
-     - The equivalence check of a routed unit lets an output or net that the reference's findings name as unknown take any value. In ``make pnr-eq-ingress`` these are the request outputs of channels 9 to 16, which the ingress laid out alone leaves undriven because the request interface takes its default size of 17 channels at four ports. A check of a copy of the routed netlist limited to the 9 driven channels showed every driven output equal under the strict rule, and that check is not a make target. In ``make pnr-eq-streamid`` it is the read one entry past the end of the cuckoo path in ``nt_stream_id_path`` (``move_dest``), whose value the select on the last index discards in every state the path reaches, by a reading of the RTL, not by a proof. Under the strict rule the check of the routed stream identification had no answer at a budget of 900 seconds.
+     - The equivalence check of a routed unit lets an output or net that the reference's findings name as unknown take any value. In ``make pnr-eq-ingress`` these are the request outputs of channels 9 to 16, which the ingress laid out alone leaves undriven because the request interface takes its default size of 17 channels at four ports. A check of a copy of the routed netlist limited to the 9 driven channels showed every driven output equal under the strict rule, and that check is not a make target. In ``make pnr-eq-streamid`` it is the read one entry past the end of the cuckoo path in ``nt_stream_id_path`` (``move_dest``), whose value the select on the last index discards in every state the path reaches, by a reading of the RTL, not by a proof. Under the strict rule the check of the routed stream identification had no answer at a budget of 900 seconds. In ``make pnr-eq-filter`` it is the read of the 9-entry ``no_match_drop`` by a 4-bit index, by a register read address in ``nt_filter_gate`` and by a frame's port in ``nt_stream_filter``, which synthesis flags as able to pass the end. Only mapped register addresses and ports 0 to 8 reach it, by a reading of the RTL, not by a proof, and the routed filter was not checked under the strict rule.
    * - Port delays of units with a deep clock tree
-     - The buffer's port delays are given against a virtual clock with a source latency of 252 ps (syn/pnr/units.mk), taken from its own tree at the slow corner, because a neighbour on the chip's tree is taken to reach its registers no sooner than the buffer does. No neighbour has been laid out beside it and the chip's tree is not built, so the value is not confirmed. One value serves both corners, while the tree at BC is about half as deep, so the BC hold check of the inputs (202.5 ps of slack) is timed against a later neighbour than a BC one would be. Scaled like the tree, the slack would be about 76 ps, by reasoning, not by a run. The register file macro has timing at one corner only, so the BC hold of RAM read paths assumes the macro is no faster at BC.
+     - The buffer's port delays are given against a virtual clock with a source latency of 252 ps (syn/pnr/units.mk), taken from its own tree at the slow corner, because a neighbour on the chip's tree is taken to reach its registers no sooner than the buffer does. No neighbour has been laid out beside it and the chip's tree is not built, so the value is not confirmed. One value serves both corners, while the tree at BC is about half as deep, so the BC hold check of the inputs (202.5 ps of slack) is timed against a later neighbour than a BC one would be. Scaled like the tree, the slack would be about 76 ps, by reasoning, not by a run. The stream filters and gates take 436 ps in the same way, and at BC their outputs, whose hold check that later neighbour makes harder, are repaired against a neighbour 100 ps later still (README, section Layout). The router's timer takes a source latency split by ``-min`` and ``-max`` as the early and late arrival at every corner, so that split gives no value for each corner, and the SDC keeps one value. The register file macro has timing at one corner only, so the BC hold of RAM read paths assumes the macro is no faster at BC.
    * - Egress block laid out by its parts
      - ``make pnr`` lays out the 13 modules that ``nt_egress`` instantiates, each alone (README, section Layout). The logic of ``nt_egress`` itself (7,300 cells, 92 registers) is not laid out, and no path from one part to another is timed, since each part is timed against the SDC's port delays alone. The tightest part boundary is the bank read arbiter's combinational path from a request key to a grant, 17.2 ps of setup slack at WC against an input and an output delay of 850 ps each. The read counts and the class queue have clock trees of up to 707 and 608 ps, and their inputs meet hold against the real clock's minimum delay of 200 ps, which the buffer's run showed to be optimistic beside so deep a tree. The host's scheduler and editor, the express readers and the editors and R-TAG stages of ports 1 to 3 are forms of the laid-out modules that differ by a constant and are not laid out. A synthesis of the whole ``nt_egress`` alone at four ports (481,178 cells) misses the clock by 311 ps on a path from the input ``time_in.step_ns`` into a gate list's restart engine, which the port's input delay of 850 ps starts late. In the bridge that input is the time base's ``step_ns_next``, formed from registers (entry below), and ``make synth`` meets the clock on it.
    * - Read count RAM use
@@ -69,6 +69,8 @@ Weaknesses
      - 3,496 frames, of which 3,000 random on lists that do not change during them; swaps and time changes are met by directed frames only, and the IPV class in the decision is not run by any test. The unit's reference was written by the unit's designer from the interface reference.
    * - Simulator builds under heavy load
      - A build of the second simulator once ended without its executable and with exit status 0 while three full test runs shared the machine, so its test failed on the missing file. ``tools/sim2_verilate`` runs such a build once more; the cause in the simulator's build self-check is not known.
+   * - Unit builds shared by the two simulators
+     - ``make test SIM=verilator`` builds each unit test in the same folder as ``make test`` (``build/NAME``). When the second simulator built it there first, Verilator finds its own outputs up to date and compiles nothing, so the test runs the second simulator's executable while its log names Verilator. A run under Verilator therefore needs a folder of its own, such as ``TEST_BUILD=build/vl``. The coverage step has its own folder and is not affected.
    * - Channel request queue
      - The queue depth (three requests, two in the four-port build) rests on two proved lemmas and two hand arguments. ``make formal`` proves the pick properties of the arbiter (``ingress_arb`` jobs) and that a queue of that depth never overflows under the pick bound and the spans of a preemptable channel (``ingress_depth`` jobs). The arrival rule of the ports, reassembly drops included, is argued from the receive MAC and the reassembly rules, and the pick bound of 26 and 16 cycles is counted from it and the pick properties, both in the ingress unit document. No tool checks those two. ``nt_ingress_arrival_check`` asserts the arrival rule for three and four requests of a port, and the spans of each channel, in the top-level tests, and ``nt_ingress_check`` asserts that no queue overflows in every test.
    * - Cell write bound

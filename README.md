@@ -33,7 +33,7 @@ doc/known_issues.rst lists every known weakness.
 
 Release 1.0 holds every feature above in RTL, each with its unit tests and with top-level tests against the reference model, in the default build (eight ports), the minimum build (four ports) and the maximum build. The CI command of section Build and test checks the release on every run: lint and synthesis lint of the three builds, 46 unit tests and 76 top-level tests under the default simulator, the same tests under Verilator with line, branch and cover point coverage, 21 proof jobs of the invariants and the bounds, and 70 mutant rows. Synthesis (`make synth`), the layout of each unit (`make pnr`, `make pnr-eq`), the netlist checks (`make netlist-test`, `make netlist-xstart`), the protocol models (`make model`) and the equivalence proofs of surviving mutants (`make mutant-proofs`) run outside CI, because they take hours or need the layout flow, and their last figures are in the sections below.
 
-Two targets are not met in this release, and doc/known_issues.rst gives each with its best figure: the layout of the stream filters and gates, which misses hold at the fast corner by 29.0 ps on output ports, and the time of the CI command on a two-core machine. The clock is met by the synthesis estimate with less than 100 ps to spare on six paths, in a synthesis of the design before its last five changes (section Measured results). The other entries of that list are limits of the design or of its verification, each with its reason.
+One target is not met in this release, and doc/known_issues.rst gives it with its best figure: the time of the CI command on a two-core machine. The clock is met by the synthesis estimate with less than 100 ps to spare on six paths, in a synthesis of the design before its last five changes (section Measured results). The other entries of that list are limits of the design or of its verification, each with its reason.
 
 ## Measured results
 
@@ -93,7 +93,7 @@ The table gives the figures of `make pnr` (`make pnr-NAME` for one unit, by the 
 | Stream identification | `nt_stream_id`, 4 ports, 1,024 streams | 121,850 | 61 | 932.9 / 1,295.7 | 38.5 / 7.3 | 0 | 0 | equal | met |
 | MAC table | `nt_fdb` | 92,119 | 160 | 714.2 / 1,227.6 | 48.0 / 10.7 | 0 | 0 | equal | met |
 | Statistics | `nt_stats`, 4 ports, 256 meters | 180,266 | 179 | 265.4 / 1,037.9 | 3.0 / 16.5 | 0 | 0 | equal | met |
-| Stream filters and gates | `nt_filter_gate`, 256 meters, 16 entries | 427,323 | 302 | 440.0 / 903.3 | 59.4 / -29.0 | 0 | 0 | equal | hold missed at BC on outputs |
+| Stream filters and gates | `nt_filter_gate`, 256 meters, 16 entries | 435,386 | 302 | 116.5 / 802.8 | 6.4 / 11.2 | 0 | 0 | equal | met |
 | Buffer | `nt_buffer`, 4 ports, pool of 4,096 cells | 280,329 | 192 | 591.4 / 1,049.1 | 28.9 / 23.7 | 0 | 0 | equal | met |
 | Egress frame class tracker | `nt_sched_track` | 226 | 0 | 1,347.3 / 1,511.8 | 76.2 / 24.1 | 0 | 0 | equal | met |
 | Egress transmission selection | `nt_sched`, with preemption | 228 | 0 | 579.6 / 701.3 | 56.1 / 14.7 | 0 | 0 | equal | met |
@@ -111,13 +111,13 @@ The table gives the figures of `make pnr` (`make pnr-NAME` for one unit, by the 
 
 The register file macros are placed by syn/pnr/macros.tcl, which the flow sources as its macro placement script, with the halo kept at 2 µm. The macros stand in columns spread evenly over the core, each with its pin edge facing west, and every column sits at the east end of its slot, so the open core west of a column is a routing channel that only that column's pins reach. The channel is sized from the 210 pins of the edge and the 48 nm pitch of M5, plus the halo on both sides (14.1 µm), and the script stops the run when the core can't hold the columns. The pin edge is kept 0.080 µm past a multiple of 0.144 µm, where no M5 track runs through the pins. With the flow's own macro placer, which packs the macros 2 µm apart with pin edges facing each other, the VLAN table ended with 1,929 and 3,068 router DRC violations, FRER with 3,731 and stream identification with 5,375 when it was stopped, every one within 1 µm of a macro, and a hand placement in back-to-back pairs with 10 µm channels gave 4,722 on the VLAN table. The first run of the columns, without the track offset, routed the VLAN table clean, but FRER still had 4,147 after the router's third pass, 6 to 25 times as many at the columns whose pins an M5 track crossed as at the others, so that run was stopped and the offset added. Stream identification at 30 % utilization had a global route 17,069 tracks over capacity and 3,439 router faults after the third pass, almost all at the macros' pins, and was stopped; at 20 % (syn/pnr/units.mk) it routes clean. The equivalence check of the routed stream identification was stopped after 8 minutes without an answer, so that unit is not shown equal to its RTL.
 
-The statistics are repaired for hold with a margin of 30 ps (`PNR_HOLD_MARGIN_stats` in syn/pnr/units.mk), and the buffer and the stream filters and gates likewise. The clock tree over the 179 macros has a latency of 389 to 655 ps and a skew of 266 ps. A first run with a margin of 0 ps routed clean and met setup, but missed hold by 13.2 ps at WC and 5.3 ps at BC (167,732 cells, setup slack 308.6 and 1,049.3 ps). Its worst path ran from a counter RAM's read data, whose macro sits near the root of the tree, to a register whose clock arrives 262 ps later, and the routed wires took back the last picoseconds that the repair had left. The run with the margin took 39 minutes on three cores of a shared machine, 19 of them in the router, and `make pnr-eq-stats` proved the routed statistics equal to their RTL in 20 minutes. The stream filters and gates have 229,155 cells and 302 macros before layout at the least sizes the bridge accepts, because the 1,024 filters and the 256 gates with their lists are package constants. Their tree over the 302 macros reached its earliest registers 536 ps after the edge at the slow corner. In the first two runs, with the port delays against the real clock, setup was missed at WC on the response output (`rsp`, read from the per-gate registers through the gate index select) by 29 to 42 ps, and the second, at 40% utilization with a hold margin of 30 ps, also missed setup by 172.8 ps on an input padded for hold and ended with 1,339 router violations, most of them at the pin edges of the narrower macro columns. With the port delays against a neighbour 436 ps down the tree, as for the buffer, the unit routes clean at 30% and meets setup at both corners and hold at WC, and every register and RAM path meets hold at BC, but hold is missed at BC by up to 29.0 ps on output ports (-30.7 ps with no hold margin, -29.0 ps with the margin of 30 ps in the table). The neighbour latency is one value for both corners, taken at the slow corner, while the unit's own tree at BC is about half as deep, so at BC the outputs are checked against a neighbour's register clocked far later than a BC neighbour's would be (doc/known_issues.rst, Layout of every unit). The run of the table took 21 minutes of flow stages on four cores, and the router's first pass left 41,516 violations, which its later passes cleared. `make pnr-eq-filter` proved the routed netlist of that run equal to its RTL in 152 seconds.
+The statistics are repaired for hold with a margin of 30 ps (`PNR_HOLD_MARGIN_stats` in syn/pnr/units.mk), and the buffer and the stream filters and gates likewise. The clock tree over the 179 macros has a latency of 389 to 655 ps and a skew of 266 ps. A first run with a margin of 0 ps routed clean and met setup, but missed hold by 13.2 ps at WC and 5.3 ps at BC (167,732 cells, setup slack 308.6 and 1,049.3 ps). Its worst path ran from a counter RAM's read data, whose macro sits near the root of the tree, to a register whose clock arrives 262 ps later, and the routed wires took back the last picoseconds that the repair had left. The run with the margin took 39 minutes on three cores of a shared machine, 19 of them in the router, and `make pnr-eq-stats` proved the routed statistics equal to their RTL in 20 minutes. The stream filters and gates have 229,155 cells and 302 macros before layout at the least sizes the bridge accepts, because the 1,024 filters and the 256 gates with their lists are package constants. In the first two runs, with the port delays against the real clock, setup was missed at WC on the response output (`rsp`, read from the per-gate registers through the gate index select) by 29 to 42 ps, and the second, at 40% utilization with a hold margin of 30 ps, also missed setup by 172.8 ps on an input padded for hold and ended with 1,339 router violations, most of them at the pin edges of the narrower macro columns. With the port delays against a neighbour 436 ps down the tree, as for the buffer, the next two runs routed clean at 30% and met setup at both corners and hold at WC, but missed hold at BC on output ports by 30.7 ps (no hold margin) and 29.0 ps (a margin of 30 ps). A run with the same settings, stopped in the router, showed the cause: the worst outputs met hold at BC by 53 ps after the clock tree and by 85 ps after global routing, the estimates that the hold repair works on, while the routed and extracted tree comes out faster and the neighbour latency of the port delays stays as it is. A source latency split by `-min` and `-max` does not help, because the router's timer takes the late value at both corners for the capture of an output's hold check as for the launch of an input's setup, and one SDC holds no value for each corner. The unit's outputs are therefore repaired for hold once more at the end of the clock tree stage, against a neighbour 100 ps later (`PNR_PORT_HOLD_MARGIN_filter` in syn/pnr/units.mk, syn/pnr/port_hold.tcl), which padded 468 outputs with 866 buffers in the run of the table. The first run with that repair ended its router with 34,478 violations, nearly all at the pins of the 8 macro columns whose pin edge lay 0.07 µm east of a pair of M5 supply stripes, about 2,200 at each, and none at the 11 columns whose edge lay inside a pair, where the macro cuts the stripes. syn/pnr/macros.tcl now moves every pin edge into a pair. With both changes `make pnr-filter` routes clean and meets every target. The outputs keep 70.2 ps of hold slack at BC, the least hold slack is 11.2 ps at BC, from a register into a RAM's write data, and 6.4 ps at WC, from a RAM's read data, and the least setup slack is 116.5 ps at WC, from the time input (`time_in.now`) into a gate's search. The clock tree had a latency of 520 to 803 ps at WC when built. The flow stages took 28 minutes on three cores of a loaded machine, and `make pnr-eq-filter` proved the routed netlist equal to its RTL in 143 seconds, with the reads of `no_match_drop` past its 9 entries taken as free (doc/known_issues.rst, Unknown values accepted by the layout equivalence check).
 
-Every row but the egress reader's was made on the design before four later changes, and those units were not laid out again: the clears after reset now write one row of every RAM tile at once (`write_all_tiles` of `nt_ram_1r1w`, one more term in each tile's write enable, driven by a register), the buffer's admission limits are floored at zero, the host port keeps the first word of a frame that passes its length limit with its start and timestamp, and a gate list applies the close of a pending swap also before its first swap and shows its admin clear at a new output. The reader's row is from a run on this version, in which the test of a response landing in a ring slot is formed once, and `make pnr-eq-egress_reader` proved that netlist equal to its RTL in 10 seconds.
+Every row but those of the egress reader and the stream filters and gates was made on the design before four later changes, and those units were not laid out again: the clears after reset now write one row of every RAM tile at once (`write_all_tiles` of `nt_ram_1r1w`, one more term in each tile's write enable, driven by a register), the buffer's admission limits are floored at zero, the host port keeps the first word of a frame that passes its length limit with its start and timestamp, and a gate list applies the close of a pending swap also before its first swap and shows its admin clear at a new output. The reader's row is from a run on this version, in which the test of a response landing in a ring slot is formed once, and `make pnr-eq-egress_reader` proved that netlist equal to its RTL in 10 seconds. The stream filters and gates' row is from a run on this version too. The units with macros other than the stream filters and gates were laid out before the pin edges were moved into the supply stripe pairs, and none of their columns left router violations at the end.
 
 The classification pipeline's own stages (ingress arbiter, forwarding decision, delay lines) are not laid out alone: the arbiter has 13,393 ports and no die of its cells' size has room for them. The port, the host port, the register file and the meters were laid out with a hold uncertainty of 50 ps and the other units with 20 ps, the value in syn/pnr/constraint.sdc, which gives the reason; the hold slack in the table is against the value of its run. The ingress needed the smaller value: with 50 ps its hold repair reached the flow's buffer limit and left -22.4 ps at BC.
 
-The equivalence check of a routed unit (`make pnr-eq-NAME`, after `make pnr-NAME`) takes the inner stages that synthesis writes beside the netlist as hints, which let it pair the registers of the RTL with those of the netlist, and it fails when they are missing. Without them the routed ingress and stream identification got no answer, the ingress after 42 minutes with a budget of 3,000 seconds. An output or net that the RTL leaves unknown may take any value in the check when the reference's findings name it, because no netlist can match an unknown value whatever it holds (tools/README.rst). Two units have such findings. The ingress laid out alone takes the request interface at its default size of 17 channels, and at four ports it drives 9 of them, so the others are undriven there (in the bridge the interface is sized to the channels present). Every driven output of the routed ingress was also shown equal under the strict rule, by a check of a copy of the routed netlist limited to those 9 channels that is not a make target. Stream identification reads one entry past the end of its cuckoo path in a select that then discards the value (doc/known_issues.rst). With the hints, `make pnr-eq-ingress` and `make pnr-eq-streamid` proved the routed netlists equal in 107 and 133 seconds. The ingress and time base figures of the table are from their latest runs (22.7 minutes on two cores for the ingress), and the gate control list, whose check had no answer after 1,652 seconds without them, was proved equal in 60 seconds with them. The other units' equivalence results are from runs before the hints were added.
+The equivalence check of a routed unit (`make pnr-eq-NAME`, after `make pnr-NAME`) takes the inner stages that synthesis writes beside the netlist as hints, which let it pair the registers of the RTL with those of the netlist, and it fails when they are missing. Without them the routed ingress and stream identification got no answer, the ingress after 42 minutes with a budget of 3,000 seconds. An output or net that the RTL leaves unknown may take any value in the check when the reference's findings name it, because no netlist can match an unknown value whatever it holds (tools/README.rst). Three units have such findings. The ingress laid out alone takes the request interface at its default size of 17 channels, and at four ports it drives 9 of them, so the others are undriven there (in the bridge the interface is sized to the channels present). Every driven output of the routed ingress was also shown equal under the strict rule, by a check of a copy of the routed netlist limited to those 9 channels that is not a make target. Stream identification reads one entry past the end of its cuckoo path in a select that then discards the value (doc/known_issues.rst). The stream filters and gates read the 9 entries of `no_match_drop` with a 4-bit index. With the hints, `make pnr-eq-ingress` and `make pnr-eq-streamid` proved the routed netlists equal in 107 and 133 seconds. The ingress, time base and stream filter figures of the table are from their latest runs (22.7 minutes on two cores for the ingress), and the gate control list, whose check had no answer after 1,652 seconds without them, was proved equal in 60 seconds with them. The other units' equivalence results are from runs before the hints were added.
 
 The depth of the buffer's data, link and free list RAMs follows its pool, which fewer ports only fold into fewer and deeper banks. At four ports the full pool of 65,536 cells gives the buffer 3,072 macros (248,802 cells before layout), so the layout takes a pool of 4,096 cells (`POOL_CELLS`), which leaves 192 macros and 130,806 cells before layout. A unit's port delays stand for neighbours whose registers sit 100 to 200 ps down a clock tree like those of the smaller units. Beside a unit with a far deeper tree the neighbours' registers hang as deep on the chip's tree, so syn/pnr/constraint.sdc gives the port delays of such a unit against a virtual clock whose source latency is the neighbours' extra latency (`PNR_NEIGHBOUR_LATENCY` in syn/pnr/units.mk). The maximum delays take the latency too, so setup is timed against the same neighbour, and units without the setting keep the constraints of the real clock. In the buffer's first run, against the real clock, its tree had a latency of 352 to 706 ps, and its inputs, allowed to arrive 200 ps after the edge, reached registers clocked up to 855 ps after it. The hold repair stopped at the flow's limit of 54,832 buffers, and hold was missed by 529.6 ps at WC and 244.5 ps at BC on inputs and by 50.3 ps between registers. The buffer now takes 252 ps, its earliest register's latency of 352 ps less the 100 ps that the port delays already count. The hold repair then met its margin of 30 ps with 49,190 buffers, the tree has a latency of 382 to 583 ps (skew 201 ps), and the layout meets every target. Its closest hold path runs from a data RAM's read data into the bank's response register, whose clock arrives 218 ps after the RAM's, and the RAM's read time and the read select make that up with 28.9 ps to spare. The detailed router of this run was stopped by the machine's lack of memory, and the flow was resumed from the run's own global route with the same settings, so the row comes from one run of the flow but not from one uninterrupted `make pnr-buffer`. The flow stages took 32 minutes on three cores, 20 of them in the router. Its equivalence check, without the synthesis stages, had no answer after 57 minutes, and with them `make pnr-eq-buffer` proved the routed buffer equal in 107 seconds.
 
