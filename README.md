@@ -31,7 +31,7 @@ doc/known_issues.rst lists every known weakness.
 
 ## Release 1.0
 
-Release 1.0 holds every feature above in RTL, each with its unit tests and with top-level tests against the reference model, in the default build (eight ports), the minimum build (four ports) and the maximum build. The CI command of section Build and test checks the release on every run: lint and synthesis lint of the three builds, 44 unit tests under the default simulator and 76 top-level tests under Verilator with line, branch and cover point coverage, each test run once, 21 proof jobs of the invariants and the bounds, and 70 mutant rows. The same tests under the other simulator (`make regress`), synthesis (`make synth`), the layout of each unit (`make pnr`, `make pnr-eq`), the netlist checks (`make netlist-test`, `make netlist-xstart`), the protocol models (`make model`) and the equivalence proofs of surviving mutants (`make mutant-proofs`) run outside CI, because they take hours or need the layout flow, and their last figures are in the sections below.
+Release 1.0 holds every feature above in RTL, each with its unit tests and with top-level tests against the reference model, in the default build (eight ports), the minimum build (four ports) and the maximum build. The CI command of section Build and test checks the release on every run: lint and synthesis lint of the three builds, 46 unit tests under the default simulator and 76 top-level tests under Verilator with line, branch and cover point coverage, each test run once, 21 proof jobs of the invariants and the bounds, and 70 mutant rows. The same tests under the other simulator (`make regress`), synthesis (`make synth`), the layout of each unit (`make pnr`, `make pnr-eq`), the netlist checks (`make netlist-test`, `make netlist-xstart`), the protocol models (`make model`) and the equivalence proofs of surviving mutants (`make mutant-proofs`) run outside CI, because they take hours or need the layout flow, and their last figures are in the sections below.
 
 Every target of the requirements is met in this release. The clock is met by the synthesis estimate with less than 100 ps to spare on six paths, in a synthesis of the design before its last five changes (section Measured results). The other entries of that list are limits of the design or of its verification, each with its reason.
 
