@@ -33,7 +33,9 @@ PNR_UTIL_fdb = 25
 
 PNR_TOP_streamid = nt_stream_id
 PNR_PARAMS_streamid = NUM_PORTS=4 STREAM_TABLE_SIZE=1024
-PNR_UTIL_streamid = 20
+# At 20% the table with the clear of every tile left 234 router faults, 232 of them at the macros' pin
+# edges, where the global route stayed over capacity, so the core is larger.
+PNR_UTIL_streamid = 15
 
 PNR_TOP_filter = nt_filter_gate
 PNR_PARAMS_filter = METER_COUNT=256 GCL_DEPTH=16
