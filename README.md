@@ -90,7 +90,7 @@ The table gives the figures of `make pnr` (`make pnr-NAME` for one unit, by the 
 | Meters | `nt_meter`, 256 meters | 21,057 | 8 | 947.9 / 1,325.5 | 24.0 / 1.3 | 0 | 0 | equal | met |
 | VLAN table | `nt_vlan`, 4 ports | 17,472 | 32 | 515.0 / 668.7 | 47.5 / 10.5 | 0 | 0 | equal | met |
 | FRER | `nt_frer`, history 2 | 38,293 | 36 | 1,121.6 / 1,370.3 | 38.4 / 3.6 | 0 | 0 | equal | met |
-| Stream identification | `nt_stream_id`, 4 ports, 1,024 streams | 121,850 | 61 | 932.9 / 1,295.7 | 38.5 / 7.3 | 0 | 0 | equal | met |
+| Stream identification | `nt_stream_id`, 4 ports, 1,024 streams | 131,048 | 61 | 617.5 / 1,216.1 | 46.0 / 8.8 | 0 | 0 | equal | met |
 | MAC table | `nt_fdb` | 92,637 | 160 | 675.2 / 1,170.0 | 48.0 / 11.0 | 0 | 0 | equal | met |
 | Statistics | `nt_stats`, 4 ports, 256 meters | 180,266 | 179 | 265.4 / 1,037.9 | 3.0 / 16.5 | 0 | 0 | equal | met |
 | Stream filters and gates | `nt_filter_gate`, 256 meters, 16 entries | 427,323 | 302 | 440.0 / 903.3 | 59.4 / -29.0 | 0 | 0 | equal | hold missed at BC on outputs |
@@ -109,11 +109,11 @@ The table gives the figures of `make pnr` (`make pnr-NAME` for one unit, by the 
 | Egress class queue | `nt_egress_queue`, 2,048 descriptors | 63,639 | 112 | 87.1 / 548.4 | 36.1 / 35.4 | 0 | 0 | equal | met |
 | Egress read counts | `nt_egress_read_count`, 32,768 cells a bank | 112,141 | 256 | 254.6 / 1,023.4 | 59.2 / 16.2 | 0 | 0 | equal | met |
 
-The register file macros are placed by syn/pnr/macros.tcl, which the flow sources as its macro placement script, with the halo kept at 2 µm. The macros stand in columns spread evenly over the core, each with its pin edge facing west, and every column sits at the east end of its slot, so the open core west of a column is a routing channel that only that column's pins reach. The channel is sized from the 210 pins of the edge and the 48 nm pitch of M5, plus the halo on both sides (14.1 µm), and the script stops the run when the core can't hold the columns. The pin edge is kept 0.080 µm past a multiple of 0.144 µm, where no M5 track runs through the pins. With the flow's own macro placer, which packs the macros 2 µm apart with pin edges facing each other, the VLAN table ended with 1,929 and 3,068 router DRC violations, FRER with 3,731 and stream identification with 5,375 when it was stopped, every one within 1 µm of a macro, and a hand placement in back-to-back pairs with 10 µm channels gave 4,722 on the VLAN table. The first run of the columns, without the track offset, routed the VLAN table clean, but FRER still had 4,147 after the router's third pass, 6 to 25 times as many at the columns whose pins an M5 track crossed as at the others, so that run was stopped and the offset added. Stream identification at 30 % utilization had a global route 17,069 tracks over capacity and 3,439 router faults after the third pass, almost all at the macros' pins, and was stopped; at 20 % (syn/pnr/units.mk) it routes clean. The equivalence check of the routed stream identification was stopped after 8 minutes without an answer, so that unit is not shown equal to its RTL.
+The register file macros are placed by syn/pnr/macros.tcl, which the flow sources as its macro placement script, with the halo kept at 2 µm. The macros stand in columns spread evenly over the core, each with its pin edge facing west, and every column sits at the east end of its slot, so the open core west of a column is a routing channel that only that column's pins reach. The channel is sized from the 210 pins of the edge and the 48 nm pitch of M5, plus the halo on both sides (14.1 µm), and the script stops the run when the core can't hold the columns. The pin edge is kept 0.080 µm past a multiple of 0.144 µm, where no M5 track runs through the pins. With the flow's own macro placer, which packs the macros 2 µm apart with pin edges facing each other, the VLAN table ended with 1,929 and 3,068 router DRC violations, FRER with 3,731 and stream identification with 5,375 when it was stopped, every one within 1 µm of a macro, and a hand placement in back-to-back pairs with 10 µm channels gave 4,722 on the VLAN table. The first run of the columns, without the track offset, routed the VLAN table clean, but FRER still had 4,147 after the router's third pass, 6 to 25 times as many at the columns whose pins an M5 track crossed as at the others, so that run was stopped and the offset added. Stream identification at 30 % utilization had a global route 17,069 tracks over capacity and 3,439 router faults after the third pass, almost all at the macros' pins, and was stopped. At 20 % it routed clean before the clear of every tile, but this version at 20 % ended with the global route 4,029 tracks over capacity, its tightest area at a pin edge, and 234 router faults after five passes, in which the count stopped falling, 232 of them within 1 µm of a macro at its pin edge. At 15 % (syn/pnr/units.mk) it routes clean.
 
 The statistics are repaired for hold with a margin of 30 ps (`PNR_HOLD_MARGIN_stats` in syn/pnr/units.mk), and the buffer and the stream filters and gates likewise. The clock tree over the 179 macros has a latency of 389 to 655 ps and a skew of 266 ps. A first run with a margin of 0 ps routed clean and met setup, but missed hold by 13.2 ps at WC and 5.3 ps at BC (167,732 cells, setup slack 308.6 and 1,049.3 ps). Its worst path ran from a counter RAM's read data, whose macro sits near the root of the tree, to a register whose clock arrives 262 ps later, and the routed wires took back the last picoseconds that the repair had left. The run with the margin took 39 minutes on three cores of a shared machine, 19 of them in the router, and `make pnr-eq-stats` proved the routed statistics equal to their RTL in 20 minutes. The stream filters and gates have 229,155 cells and 302 macros before layout at the least sizes the bridge accepts, because the 1,024 filters and the 256 gates with their lists are package constants. Their tree over the 302 macros reached its earliest registers 536 ps after the edge at the slow corner. In the first two runs, with the port delays against the real clock, setup was missed at WC on the response output (`rsp`, read from the per-gate registers through the gate index select) by 29 to 42 ps, and the second, at 40% utilization with a hold margin of 30 ps, also missed setup by 172.8 ps on an input padded for hold and ended with 1,339 router violations, most of them at the pin edges of the narrower macro columns. With the port delays against a neighbour 436 ps down the tree, as for the buffer, the unit routes clean at 30% and meets setup at both corners and hold at WC, and every register and RAM path meets hold at BC, but hold is missed at BC by up to 29.0 ps on output ports (-30.7 ps with no hold margin, -29.0 ps with the margin of 30 ps in the table). The neighbour latency is one value for both corners, taken at the slow corner, while the unit's own tree at BC is about half as deep, so at BC the outputs are checked against a neighbour's register clocked far later than a BC neighbour's would be (doc/known_issues.rst, Layout of every unit). The run of the table took 21 minutes of flow stages on four cores, and the router's first pass left 41,516 violations, which its later passes cleared. `make pnr-eq-filter` proved the routed netlist of that run equal to its RTL in 152 seconds.
 
-The units of the table below changed after their rows' earlier runs and were laid out again on this version by `make pnr-NAME` and checked by `make pnr-eq-NAME`, on three cores of a shared machine. The rows of stream identification, the statistics and the buffer are still from runs before the clear of every tile, and the buffer's also from before its admission limits were floored at zero. Since the earlier runs the clears after reset write one row of every RAM tile at once (`write_all_tiles` of `nt_ram_1r1w`, one more term in each tile's write enable, driven by a register), which every unit with a RAM takes, and the host port keeps the first word of a frame that passes its length limit with its start and timestamp. The port's MACs, timestamp offset and transparent clock stage changed for the MAC merge continuations and for timing, and FRER's registers ignore the low two address bits. The times below are those of the flow stages and of the check as `make` printed them, and the last column names what the reference leaves unknown (below).
+The units of the table below changed after their rows' earlier runs and were laid out again on this version by `make pnr-NAME` and checked by `make pnr-eq-NAME`, on three cores of a shared machine. The rows of the statistics and the buffer are still from runs before the clear of every tile, and the buffer's also from before its admission limits were floored at zero. Since the earlier runs the clears after reset write one row of every RAM tile at once (`write_all_tiles` of `nt_ram_1r1w`, one more term in each tile's write enable, driven by a register), which every unit with a RAM takes, and the host port keeps the first word of a frame that passes its length limit with its start and timestamp. The port's MACs, timestamp offset and transparent clock stage changed for the MAC merge continuations and for timing, and FRER's registers ignore the low two address bits. The times below are those of the flow stages and of the check as `make` printed them, and the last column names what the reference leaves unknown (below).
 
 | Unit | Flow stages (s) | Equivalence check (s) | Unknown in the reference |
 | --- | --- | --- | --- |
@@ -123,12 +123,13 @@ The units of the table below changed after their rows' earlier runs and were lai
 | Port | 109 | 34 | the values that `unique case` selects leave unlisted |
 | FRER | 114 | 7 | none |
 | MAC table | 941 | 23 | none |
+| Stream identification, 15 % utilization | 528 | 78 | the read past the end of the cuckoo path, and the unlisted values of `unique case` selects |
 
 The time base, the ingress and the register file were not laid out again, because neither their RTL nor any module they instantiate has changed since their rows' runs. The package only gained the tile depth and a function for the clear length, which none of them uses, and lost a field of the edit record, which none of them carries. The egress parts other than the reader were laid out before the clears of every tile and before a gate list applied the close of a pending swap also before its first swap and showed its admin clear at a new output, and were not laid out again. The reader's row is from a run after its last change, in which the test of a response landing in a ring slot is formed once, and `make pnr-eq-egress_reader` proved that netlist equal to its RTL in 10 seconds.
 
 The classification pipeline's own stages (ingress arbiter, forwarding decision, delay lines) are not laid out alone: the arbiter has 13,393 ports and no die of its cells' size has room for them. The register file was laid out with a hold uncertainty of 50 ps and the other units with 20 ps, the value in syn/pnr/constraint.sdc, which gives the reason; the hold slack in the table is against the value of its run. The ingress needed the smaller value: with 50 ps its hold repair reached the flow's buffer limit and left -22.4 ps at BC.
 
-The equivalence check of a routed unit (`make pnr-eq-NAME`, after `make pnr-NAME`) takes the inner stages that synthesis writes beside the netlist as hints, which let it pair the registers of the RTL with those of the netlist, and it fails when they are missing. Without them the routed ingress and stream identification got no answer, the ingress after 42 minutes with a budget of 3,000 seconds. An output or net that the RTL leaves unknown may take any value in the check when the reference's findings name it, because no netlist can match an unknown value whatever it holds (tools/README.rst). Four units have such findings. The ingress laid out alone takes the request interface at its default size of 17 channels, and at four ports it drives 9 of them, so the others are undriven there (in the bridge the interface is sized to the channels present). Every driven output of the routed ingress was also shown equal under the strict rule, by a check of a copy of the routed netlist limited to those 9 channels that is not a make target. Stream identification reads one entry past the end of its cuckoo path in a select that then discards the value (doc/known_issues.rst). The host port and the port have `unique case` statements whose unlisted values the reference leaves unknown, and copies of their checks under the strict rule, which are not make targets, proved the routed netlists of this version equal in 2 and 43 seconds. With the hints, `make pnr-eq-ingress` and `make pnr-eq-streamid` proved the routed netlists equal in 107 and 133 seconds. The ingress and time base figures of the table are from their latest runs (22.7 minutes on two cores for the ingress), and the gate control list, whose check had no answer after 1,652 seconds without them, was proved equal in 60 seconds with them. Every unit laid out again on this version was checked with the hints. The register file's result and those of the egress parts other than the reader and the gate control list are from runs before the hints were added.
+The equivalence check of a routed unit (`make pnr-eq-NAME`, after `make pnr-NAME`) takes the inner stages that synthesis writes beside the netlist as hints, which let it pair the registers of the RTL with those of the netlist, and it fails when they are missing. Without them the routed ingress and stream identification got no answer, the ingress after 42 minutes with a budget of 3,000 seconds. An output or net that the RTL leaves unknown may take any value in the check when the reference's findings name it, because no netlist can match an unknown value whatever it holds (tools/README.rst). Four units have such findings. The ingress laid out alone takes the request interface at its default size of 17 channels, and at four ports it drives 9 of them, so the others are undriven there (in the bridge the interface is sized to the channels present). Every driven output of the routed ingress was also shown equal under the strict rule, by a check of a copy of the routed netlist limited to those 9 channels that is not a make target. Stream identification reads one entry past the end of its cuckoo path in a select that then discards the value (doc/known_issues.rst). The host port and the port have `unique case` statements whose unlisted values the reference leaves unknown, and copies of their checks under the strict rule, which are not make targets, proved the routed netlists of this version equal in 2 and 43 seconds. With the hints, `make pnr-eq-ingress` proved the routed ingress equal in 107 seconds and `make pnr-eq-streamid` the routed stream identification of this version in 78 seconds. The ingress and time base figures of the table are from their latest runs (22.7 minutes on two cores for the ingress), and the gate control list, whose check had no answer after 1,652 seconds without them, was proved equal in 60 seconds with them. Every unit laid out again on this version was checked with the hints. The register file's result and those of the egress parts other than the reader and the gate control list are from runs before the hints were added.
 
 The depth of the buffer's data, link and free list RAMs follows its pool, which fewer ports only fold into fewer and deeper banks. At four ports the full pool of 65,536 cells gives the buffer 3,072 macros (248,802 cells before layout), so the layout takes a pool of 4,096 cells (`POOL_CELLS`), which leaves 192 macros and 130,806 cells before layout. A unit's port delays stand for neighbours whose registers sit 100 to 200 ps down a clock tree like those of the smaller units. Beside a unit with a far deeper tree the neighbours' registers hang as deep on the chip's tree, so syn/pnr/constraint.sdc gives the port delays of such a unit against a virtual clock whose source latency is the neighbours' extra latency (`PNR_NEIGHBOUR_LATENCY` in syn/pnr/units.mk). The maximum delays take the latency too, so setup is timed against the same neighbour, and units without the setting keep the constraints of the real clock. In the buffer's first run, against the real clock, its tree had a latency of 352 to 706 ps, and its inputs, allowed to arrive 200 ps after the edge, reached registers clocked up to 855 ps after it. The hold repair stopped at the flow's limit of 54,832 buffers, and hold was missed by 529.6 ps at WC and 244.5 ps at BC on inputs and by 50.3 ps between registers. The buffer now takes 252 ps, its earliest register's latency of 352 ps less the 100 ps that the port delays already count. The hold repair then met its margin of 30 ps with 49,190 buffers, the tree has a latency of 382 to 583 ps (skew 201 ps), and the layout meets every target. Its closest hold path runs from a data RAM's read data into the bank's response register, whose clock arrives 218 ps after the RAM's, and the RAM's read time and the read select make that up with 28.9 ps to spare. The detailed router of this run was stopped by the machine's lack of memory, and the flow was resumed from the run's own global route with the same settings, so the row comes from one run of the flow but not from one uninterrupted `make pnr-buffer`. The flow stages took 32 minutes on three cores, 20 of them in the router. Its equivalence check, without the synthesis stages, had no answer after 57 minutes, and with them `make pnr-eq-buffer` proved the routed buffer equal in 107 seconds.
 
