@@ -40,9 +40,17 @@ set core_y [expr {[$core yMin] / double($dbu)}]
 set core_w [expr {[$core dx] / double($dbu)}]
 set core_h [expr {[$core dy] / double($dbu)}]
 
-set rows [expr {int(($core_h + 2 * $halo_y) / ($height + 2 * $halo_y))}]
-set columns [expr {($count + $rows - 1) / $rows}]
-set rows [expr {($count + $columns - 1) / $columns}]
+# The first count lets the outer halos pass the core's edges, but every slot needs both of its halos, so
+# a count whose slots come out too short is taken one row lower.
+set row_limit [expr {int(($core_h + 2 * $halo_y) / ($height + 2 * $halo_y))}]
+while {1} {
+  set columns [expr {($count + $row_limit - 1) / $row_limit}]
+  set rows [expr {($count + $columns - 1) / $columns}]
+  if {$row_limit <= 1 || $core_h / $rows >= $height + 2 * $halo_y} {
+    break
+  }
+  incr row_limit -1
+}
 set slot_w [expr {$core_w / $columns}]
 set slot_h [expr {$core_h / $rows}]
 puts "macro columns $columns rows $rows channel [format %.2f $channel] um slot [format %.2f $slot_w] um"
