@@ -94,7 +94,7 @@ The table gives the figures of `make pnr` (`make pnr-NAME` for one unit, by the 
 | MAC table | `nt_fdb` | 92,637 | 160 | 675.2 / 1,170.0 | 48.0 / 11.0 | 0 | 0 | equal | met |
 | Statistics | `nt_stats`, 4 ports, 256 meters | 180,266 | 179 | 265.4 / 1,037.9 | 3.0 / 16.5 | 0 | 0 | equal | met |
 | Stream filters and gates | `nt_filter_gate`, 256 meters, 16 entries | 427,323 | 302 | 440.0 / 903.3 | 59.4 / -29.0 | 0 | 0 | equal | hold missed at BC on outputs |
-| Buffer | `nt_buffer`, 4 ports, pool of 4,096 cells | 280,329 | 192 | 591.4 / 1,049.1 | 28.9 / 23.7 | 0 | 0 | equal | met |
+| Buffer | `nt_buffer`, 4 ports, pool of 4,096 cells | 268,666 | 192 | 654.4 / 1,062.9 | 65.6 / 24.1 | 0 | 0 | equal | met |
 | Egress frame class tracker | `nt_sched_track` | 226 | 0 | 1,347.3 / 1,511.8 | 76.2 / 24.1 | 0 | 0 | equal | met |
 | Egress transmission selection | `nt_sched`, with preemption | 228 | 0 | 579.6 / 701.3 | 56.1 / 14.7 | 0 | 0 | equal | met |
 | Egress bank read arbiter | `nt_egress_bank_arb`, 9 readers | 1,337 | 0 | 17.2 / 424.2 | 51.1 / 13.1 | 0 | 0 | equal | met |
@@ -113,7 +113,7 @@ The register file macros are placed by syn/pnr/macros.tcl, which the flow source
 
 The statistics are repaired for hold with a margin of 30 ps (`PNR_HOLD_MARGIN_stats` in syn/pnr/units.mk), and the buffer and the stream filters and gates likewise. The clock tree over the 179 macros has a latency of 389 to 655 ps and a skew of 266 ps. A first run with a margin of 0 ps routed clean and met setup, but missed hold by 13.2 ps at WC and 5.3 ps at BC (167,732 cells, setup slack 308.6 and 1,049.3 ps). Its worst path ran from a counter RAM's read data, whose macro sits near the root of the tree, to a register whose clock arrives 262 ps later, and the routed wires took back the last picoseconds that the repair had left. The run with the margin took 39 minutes on three cores of a shared machine, 19 of them in the router, and `make pnr-eq-stats` proved the routed statistics equal to their RTL in 20 minutes. The stream filters and gates have 229,155 cells and 302 macros before layout at the least sizes the bridge accepts, because the 1,024 filters and the 256 gates with their lists are package constants. Their tree over the 302 macros reached its earliest registers 536 ps after the edge at the slow corner. In the first two runs, with the port delays against the real clock, setup was missed at WC on the response output (`rsp`, read from the per-gate registers through the gate index select) by 29 to 42 ps, and the second, at 40% utilization with a hold margin of 30 ps, also missed setup by 172.8 ps on an input padded for hold and ended with 1,339 router violations, most of them at the pin edges of the narrower macro columns. With the port delays against a neighbour 436 ps down the tree, as for the buffer, the unit routes clean at 30% and meets setup at both corners and hold at WC, and every register and RAM path meets hold at BC, but hold is missed at BC by up to 29.0 ps on output ports (-30.7 ps with no hold margin, -29.0 ps with the margin of 30 ps in the table). The neighbour latency is one value for both corners, taken at the slow corner, while the unit's own tree at BC is about half as deep, so at BC the outputs are checked against a neighbour's register clocked far later than a BC neighbour's would be (doc/known_issues.rst, Layout of every unit). The run of the table took 21 minutes of flow stages on four cores, and the router's first pass left 41,516 violations, which its later passes cleared. `make pnr-eq-filter` proved the routed netlist of that run equal to its RTL in 152 seconds.
 
-The units of the table below changed after their rows' earlier runs and were laid out again on this version by `make pnr-NAME` and checked by `make pnr-eq-NAME`, on three cores of a shared machine. The rows of the statistics and the buffer are still from runs before the clear of every tile, and the buffer's also from before its admission limits were floored at zero. Since the earlier runs the clears after reset write one row of every RAM tile at once (`write_all_tiles` of `nt_ram_1r1w`, one more term in each tile's write enable, driven by a register), which every unit with a RAM takes, and the host port keeps the first word of a frame that passes its length limit with its start and timestamp. The port's MACs, timestamp offset and transparent clock stage changed for the MAC merge continuations and for timing, and FRER's registers ignore the low two address bits. The times below are those of the flow stages and of the check as `make` printed them, and the last column names what the reference leaves unknown (below).
+The units of the table below changed after their rows' earlier runs and were laid out again on this version by `make pnr-NAME` and checked by `make pnr-eq-NAME`, on three cores of a shared machine. The row of the statistics is still from a run before the clear of every tile. Since the earlier runs the clears after reset write one row of every RAM tile at once (`write_all_tiles` of `nt_ram_1r1w`, one more term in each tile's write enable, driven by a register), which every unit with a RAM takes, the buffer's admission limits are floored at zero, and the host port keeps the first word of a frame that passes its length limit with its start and timestamp. The port's MACs, timestamp offset and transparent clock stage changed for the MAC merge continuations and for timing, and FRER's registers ignore the low two address bits. The times below are those of the flow stages and of the check as `make` printed them, and the last column names what the reference leaves unknown (below).
 
 | Unit | Flow stages (s) | Equivalence check (s) | Unknown in the reference |
 | --- | --- | --- | --- |
@@ -124,14 +124,15 @@ The units of the table below changed after their rows' earlier runs and were lai
 | FRER | 114 | 7 | none |
 | MAC table | 941 | 23 | none |
 | Stream identification, 15 % utilization | 528 | 78 | the read past the end of the cuckoo path, and the unlisted values of `unique case` selects |
+| Buffer | 1,032 | 94 | undriven outputs of interfaces at their default sizes, and the read past the end of a three-entry queue |
 
 The time base, the ingress and the register file were not laid out again, because neither their RTL nor any module they instantiate has changed since their rows' runs. The package only gained the tile depth and a function for the clear length, which none of them uses, and lost a field of the edit record, which none of them carries. The egress parts other than the reader were laid out before the clears of every tile and before a gate list applied the close of a pending swap also before its first swap and showed its admin clear at a new output, and were not laid out again. The reader's row is from a run after its last change, in which the test of a response landing in a ring slot is formed once, and `make pnr-eq-egress_reader` proved that netlist equal to its RTL in 10 seconds.
 
 The classification pipeline's own stages (ingress arbiter, forwarding decision, delay lines) are not laid out alone: the arbiter has 13,393 ports and no die of its cells' size has room for them. The register file was laid out with a hold uncertainty of 50 ps and the other units with 20 ps, the value in syn/pnr/constraint.sdc, which gives the reason; the hold slack in the table is against the value of its run. The ingress needed the smaller value: with 50 ps its hold repair reached the flow's buffer limit and left -22.4 ps at BC.
 
-The equivalence check of a routed unit (`make pnr-eq-NAME`, after `make pnr-NAME`) takes the inner stages that synthesis writes beside the netlist as hints, which let it pair the registers of the RTL with those of the netlist, and it fails when they are missing. Without them the routed ingress and stream identification got no answer, the ingress after 42 minutes with a budget of 3,000 seconds. An output or net that the RTL leaves unknown may take any value in the check when the reference's findings name it, because no netlist can match an unknown value whatever it holds (tools/README.rst). Four units have such findings. The ingress laid out alone takes the request interface at its default size of 17 channels, and at four ports it drives 9 of them, so the others are undriven there (in the bridge the interface is sized to the channels present). Every driven output of the routed ingress was also shown equal under the strict rule, by a check of a copy of the routed netlist limited to those 9 channels that is not a make target. Stream identification reads one entry past the end of its cuckoo path in a select that then discards the value (doc/known_issues.rst). The host port and the port have `unique case` statements whose unlisted values the reference leaves unknown, and copies of their checks under the strict rule, which are not make targets, proved the routed netlists of this version equal in 2 and 43 seconds. With the hints, `make pnr-eq-ingress` proved the routed ingress equal in 107 seconds and `make pnr-eq-streamid` the routed stream identification of this version in 78 seconds. The ingress and time base figures of the table are from their latest runs (22.7 minutes on two cores for the ingress), and the gate control list, whose check had no answer after 1,652 seconds without them, was proved equal in 60 seconds with them. Every unit laid out again on this version was checked with the hints. The register file's result and those of the egress parts other than the reader and the gate control list are from runs before the hints were added.
+The equivalence check of a routed unit (`make pnr-eq-NAME`, after `make pnr-NAME`) takes the inner stages that synthesis writes beside the netlist as hints, which let it pair the registers of the RTL with those of the netlist, and it fails when they are missing. Without them the routed ingress and stream identification got no answer, the ingress after 42 minutes with a budget of 3,000 seconds. An output or net that the RTL leaves unknown may take any value in the check when the reference's findings name it, because no netlist can match an unknown value whatever it holds (tools/README.rst). Five units have such findings. The ingress laid out alone takes the request interface at its default size of 17 channels, and at four ports it drives 9 of them, so the others are undriven there (in the bridge the interface is sized to the channels present). Every driven output of the routed ingress was also shown equal under the strict rule, by a check of a copy of the routed netlist limited to those 9 channels that is not a make target. Stream identification reads one entry past the end of its cuckoo path in a select that then discards the value (doc/known_issues.rst). The host port and the port have `unique case` statements whose unlisted values the reference leaves unknown, and copies of their checks under the strict rule, which are not make targets, proved the routed netlists of this version equal in 2 and 43 seconds. With the hints, `make pnr-eq-ingress` proved the routed ingress equal in 107 seconds and `make pnr-eq-streamid` the routed stream identification of this version in 78 seconds. The ingress and time base figures of the table are from their latest runs (22.7 minutes on two cores for the ingress), and the gate control list, whose check had no answer after 1,652 seconds without them, was proved equal in 60 seconds with them. Every unit laid out again on this version was checked with the hints. The register file's result and those of the egress parts other than the reader and the gate control list are from runs before the hints were added.
 
-The depth of the buffer's data, link and free list RAMs follows its pool, which fewer ports only fold into fewer and deeper banks. At four ports the full pool of 65,536 cells gives the buffer 3,072 macros (248,802 cells before layout), so the layout takes a pool of 4,096 cells (`POOL_CELLS`), which leaves 192 macros and 130,806 cells before layout. A unit's port delays stand for neighbours whose registers sit 100 to 200 ps down a clock tree like those of the smaller units. Beside a unit with a far deeper tree the neighbours' registers hang as deep on the chip's tree, so syn/pnr/constraint.sdc gives the port delays of such a unit against a virtual clock whose source latency is the neighbours' extra latency (`PNR_NEIGHBOUR_LATENCY` in syn/pnr/units.mk). The maximum delays take the latency too, so setup is timed against the same neighbour, and units without the setting keep the constraints of the real clock. In the buffer's first run, against the real clock, its tree had a latency of 352 to 706 ps, and its inputs, allowed to arrive 200 ps after the edge, reached registers clocked up to 855 ps after it. The hold repair stopped at the flow's limit of 54,832 buffers, and hold was missed by 529.6 ps at WC and 244.5 ps at BC on inputs and by 50.3 ps between registers. The buffer now takes 252 ps, its earliest register's latency of 352 ps less the 100 ps that the port delays already count. The hold repair then met its margin of 30 ps with 49,190 buffers, the tree has a latency of 382 to 583 ps (skew 201 ps), and the layout meets every target. Its closest hold path runs from a data RAM's read data into the bank's response register, whose clock arrives 218 ps after the RAM's, and the RAM's read time and the read select make that up with 28.9 ps to spare. The detailed router of this run was stopped by the machine's lack of memory, and the flow was resumed from the run's own global route with the same settings, so the row comes from one run of the flow but not from one uninterrupted `make pnr-buffer`. The flow stages took 32 minutes on three cores, 20 of them in the router. Its equivalence check, without the synthesis stages, had no answer after 57 minutes, and with them `make pnr-eq-buffer` proved the routed buffer equal in 107 seconds.
+The depth of the buffer's data, link and free list RAMs follows its pool, which fewer ports only fold into fewer and deeper banks. At four ports the full pool of 65,536 cells gives the buffer 3,072 macros (248,802 cells before layout), so the layout takes a pool of 4,096 cells (`POOL_CELLS`), which leaves 192 macros and 130,685 cells before layout in this version. A unit's port delays stand for neighbours whose registers sit 100 to 200 ps down a clock tree like those of the smaller units. Beside a unit with a far deeper tree the neighbours' registers hang as deep on the chip's tree, so syn/pnr/constraint.sdc gives the port delays of such a unit against a virtual clock whose source latency is the neighbours' extra latency (`PNR_NEIGHBOUR_LATENCY` in syn/pnr/units.mk). The maximum delays take the latency too, so setup is timed against the same neighbour, and units without the setting keep the constraints of the real clock. In the buffer's first run, against the real clock, its tree had a latency of 352 to 706 ps, and its inputs, allowed to arrive 200 ps after the edge, reached registers clocked up to 855 ps after it. The hold repair stopped at the flow's limit of 54,832 buffers, and hold was missed by 529.6 ps at WC and 244.5 ps at BC on inputs and by 50.3 ps between registers. The buffer now takes 252 ps, its earliest register's latency of 352 ps less the 100 ps that the port delays already count. The hold repair then met its margin of 30 ps, and the layout met every target. In the run of the table, on this version, the repair inserted 35,633 hold buffers and the clock tree step left a latency of 338 to 506 ps (skew 168 ps). The closest hold path at WC runs from a data RAM's read data into the bank's response register, whose clock arrives 170 ps after the RAM's, and the RAM's read time of 218 ps and the read select make that up with 65.6 ps to spare. At BC it is a register of a line's pending writes that holds its own value (24.1 ps). The flow stages took 17 minutes in one `make pnr-buffer` on three cores, 11 of them in the router, which peaked at 4.7 GB. Its equivalence check, without the synthesis stages, had no answer after 57 minutes. With them `make pnr-eq-buffer` proved the routed buffer of this version equal in 94 seconds. Its reference leaves unknown the outputs of lines 9 to 16 and of banks 2 and 3, which the buffer's interfaces hold at their default sizes and the four-port buffer does not drive, and a read of a line's three-entry bank queue at the fourth value of its 2-bit pointer, which the pointer never takes after reset by a reading of the RTL.
 
 The egress block holds 1,072 macros and 481,178 cells before layout at four ports, because its read counts follow the pool of 65,536 cells (`TOTAL_CELLS` in nt_pkg) and its queues hold 2,048 descriptors a port (`DESC_PER_PORT`), both package constants, and its gate lists and readers keep most of its registers. It is therefore laid out by its parts (`EGRESS_PARTS` in syn/pnr/units.mk, `make pnr-egress_NAME`): one unit for each of the 13 modules that `nt_egress` instantiates, at the parameters of the four-port block. The host's scheduler and editor, the express readers and the editors and R-TAG stages of ports 1 to 3 differ from the laid-out forms only by a constant and are not laid out apart. The logic of `nt_egress` itself (7,300 cells and 92 registers by a synthesis with the 13 parts as black boxes: the start permits, class eligibility, idle counters, the count selection of each bank and the bus assembly) is not laid out, and no path from one part to another is timed, each part being timed against the SDC's port delays alone. Every part met its targets in its first run. The read counts (256 macros) and the class queue (112 macros) left 7,075 and 7,582 router violations after the router's first pass and none at the end, and took 25 and 30 minutes on two cores, the other parts 2 to 13 minutes on one core. The read count RAM uses 4 of the 64 bits of each macro, so 512 of the block's macros are a sixteenth full. Their clock trees reach 707 and 608 ps, and their inputs meet hold against the real clock's port delays.
 
