@@ -13,7 +13,7 @@ Targets not met
    * - Target
      - State
    * - Layout of every unit (``make pnr``)
-     - ``make pnr`` lays out each unit alone at reduced sizes, and the egress block by its 13 parts (README, section Layout). Every unit and part but one routes clean and meets setup and hold at both corners. The stream filters and gates (``nt_filter_gate``, 256 meters, 16 list entries, 302 macros) miss hold at BC by 29.0 ps on output ports, in the best of four runs. The first two, with the port delays against the real clock, missed setup at WC on the response output by 29 to 42 ps (and the second, at 40% utilization, by 172.8 ps on an input padded for hold, with 1,339 router violations). The last two give the port delays against a neighbour 436 ps down the tree, as the buffer does. They route clean, meet setup at both corners and hold at WC, and every register and RAM path meets hold at BC, but the outputs miss hold at BC by 30.7 ps without a hold margin and by 29.0 ps with one of 30 ps. One neighbour latency serves both corners in one SDC, and it is the slow corner's, while the unit's own tree at BC is about half as deep, so the BC hold check of the outputs is timed against a neighbour's register clocked later than a BC neighbour's would be. The failing outputs already start at registers, so a neighbour latency per corner, or hold buffers on the outputs against the slow corner's neighbour, remains. No layout figure of the whole bridge is claimed; ``make synth`` gives the synthesis figure of the default build. ``make formal`` proves the properties listed in the test plan, not the whole design.
+     - ``make pnr`` lays out each unit alone at reduced sizes, and the egress block by its 13 parts (README, section Layout). Every unit and part but two routes clean and meets setup and hold at both corners. The statistics (``nt_stats``, four ports, 256 meters, 179 macros) of this version leave 162 router violations at 30% utilization, 161 of them at the macros' pin edges, and 3,962 at 25%, where setup and hold are also missed at WC (README, section Layout). Before the clear of every tile they routed clean at 30%. The stream filters and gates (``nt_filter_gate``, 256 meters, 16 list entries, 302 macros) miss hold at BC by 29.0 ps on output ports, in the best of four runs. The first two, with the port delays against the real clock, missed setup at WC on the response output by 29 to 42 ps (and the second, at 40% utilization, by 172.8 ps on an input padded for hold, with 1,339 router violations). The last two give the port delays against a neighbour 436 ps down the tree, as the buffer does. They route clean, meet setup at both corners and hold at WC, and every register and RAM path meets hold at BC, but the outputs miss hold at BC by 30.7 ps without a hold margin and by 29.0 ps with one of 30 ps. One neighbour latency serves both corners in one SDC, and it is the slow corner's, while the unit's own tree at BC is about half as deep, so the BC hold check of the outputs is timed against a neighbour's register clocked later than a BC neighbour's would be. The failing outputs already start at registers, so a neighbour latency per corner, or hold buffers on the outputs against the slow corner's neighbour, remains. No layout figure of the whole bridge is claimed; ``make synth`` gives the synthesis figure of the default build. ``make formal`` proves the properties listed in the test plan, not the whole design.
 
 Weaknesses
 ==========
@@ -124,7 +124,7 @@ Weaknesses
    * - Recovery decision loop timing
      - The cycle 12 loop holds a state select, a history bit test and shift, and a 20-bit saturating add, and stays in one cycle. A synthesis of ``nt_frer`` alone at history 32, on the design before a scan visit took the timer of the decision before it, reached 898 ps with its latest path in the cycle 11 preparation (``s11`` into ``s12_test_due``), not in the loop. A synthesis of ``nt_frer_recovery`` alone (history 32, RAMs as macros, ports given 1,000 ps of the period) estimated 1,299 ps, set by its ports. In ``make synth`` the unit is flattened into the top, whose listed paths are all in the egress block, so every path of the loop keeps at least 102.8 ps, and the run names none of its own.
    * - Meter timing
-     - The meter and one counter family met the clock in a synthesis of the unit alone with the RAM as a black box, whose output time was assumed, and by the synthesis estimate of the layout. In ``make synth`` the counter families are built apart and keep at least 105.0 ps (a copied row into the register file), while the meter is flattened into the top, whose listed paths are in the egress block, so its paths keep at least 102.8 ps and none is named. The meter unit, laid out alone with 256 meters, keeps 932.6 ps of setup slack at the slow corner (README, section Layout), and the statistics unit, which holds the counter families, keeps 265.4 ps of setup slack at the slow corner, laid out with four ports and 256 meters (README, section Layout).
+     - The meter and one counter family met the clock in a synthesis of the unit alone with the RAM as a black box, whose output time was assumed, and by the synthesis estimate of the layout. In ``make synth`` the counter families are built apart and keep at least 105.0 ps (a copied row into the register file), while the meter is flattened into the top, whose listed paths are in the egress block, so its paths keep at least 102.8 ps and none is named. The meter unit, laid out alone with 256 meters, keeps 947.9 ps of setup slack at the slow corner (README, section Layout). The statistics unit, which holds the counter families, kept 265.4 ps at the slow corner in its last clean layout with four ports and 256 meters, before the clear of every tile, and the layout of this version, which the router leaves with faults, keeps 482.3 ps by the global route's estimate of its wires.
    * - Meter refresh bound
      - The refill is exact only while every meter is rewritten within 2^20 cycles. Idle positions refresh the meters in turn, which meets the bound with a large margin at the pipeline's load limit, but the margin is argued, not asserted.
    * - Meter and family RAM ports

@@ -92,7 +92,7 @@ The table gives the figures of `make pnr` (`make pnr-NAME` for one unit, by the 
 | FRER | `nt_frer`, history 2 | 38,293 | 36 | 1,121.6 / 1,370.3 | 38.4 / 3.6 | 0 | 0 | equal | met |
 | Stream identification | `nt_stream_id`, 4 ports, 1,024 streams | 131,048 | 61 | 617.5 / 1,216.1 | 46.0 / 8.8 | 0 | 0 | equal | met |
 | MAC table | `nt_fdb` | 92,637 | 160 | 675.2 / 1,170.0 | 48.0 / 11.0 | 0 | 0 | equal | met |
-| Statistics | `nt_stats`, 4 ports, 256 meters | 180,266 | 179 | 265.4 / 1,037.9 | 3.0 / 16.5 | 0 | 0 | equal | met |
+| Statistics | `nt_stats`, 4 ports, 256 meters | not counted | 179 | 482.3 / 1,026.5 | 12.8 / 17.1 | 162 | 0 | equal | 162 router DRC violations |
 | Stream filters and gates | `nt_filter_gate`, 256 meters, 16 entries | 427,323 | 302 | 440.0 / 903.3 | 59.4 / -29.0 | 0 | 0 | equal | hold missed at BC on outputs |
 | Buffer | `nt_buffer`, 4 ports, pool of 4,096 cells | 268,666 | 192 | 654.4 / 1,062.9 | 65.6 / 24.1 | 0 | 0 | equal | met |
 | Egress frame class tracker | `nt_sched_track` | 226 | 0 | 1,347.3 / 1,511.8 | 76.2 / 24.1 | 0 | 0 | equal | met |
@@ -111,9 +111,9 @@ The table gives the figures of `make pnr` (`make pnr-NAME` for one unit, by the 
 
 The register file macros are placed by syn/pnr/macros.tcl, which the flow sources as its macro placement script, with the halo kept at 2 µm. The macros stand in columns spread evenly over the core, each with its pin edge facing west, and every column sits at the east end of its slot, so the open core west of a column is a routing channel that only that column's pins reach. The channel is sized from the 210 pins of the edge and the 48 nm pitch of M5, plus the halo on both sides (14.1 µm), and the script stops the run when the core can't hold the columns. The pin edge is kept 0.080 µm past a multiple of 0.144 µm, where no M5 track runs through the pins. With the flow's own macro placer, which packs the macros 2 µm apart with pin edges facing each other, the VLAN table ended with 1,929 and 3,068 router DRC violations, FRER with 3,731 and stream identification with 5,375 when it was stopped, every one within 1 µm of a macro, and a hand placement in back-to-back pairs with 10 µm channels gave 4,722 on the VLAN table. The first run of the columns, without the track offset, routed the VLAN table clean, but FRER still had 4,147 after the router's third pass, 6 to 25 times as many at the columns whose pins an M5 track crossed as at the others, so that run was stopped and the offset added. Stream identification at 30 % utilization had a global route 17,069 tracks over capacity and 3,439 router faults after the third pass, almost all at the macros' pins, and was stopped. At 20 % it routed clean before the clear of every tile, but this version at 20 % ended with the global route 4,029 tracks over capacity, its tightest area at a pin edge, and 234 router faults after five passes, in which the count stopped falling, 232 of them within 1 µm of a macro at its pin edge. At 15 % (syn/pnr/units.mk) it routes clean.
 
-The statistics are repaired for hold with a margin of 30 ps (`PNR_HOLD_MARGIN_stats` in syn/pnr/units.mk), and the buffer and the stream filters and gates likewise. The clock tree over the 179 macros has a latency of 389 to 655 ps and a skew of 266 ps. A first run with a margin of 0 ps routed clean and met setup, but missed hold by 13.2 ps at WC and 5.3 ps at BC (167,732 cells, setup slack 308.6 and 1,049.3 ps). Its worst path ran from a counter RAM's read data, whose macro sits near the root of the tree, to a register whose clock arrives 262 ps later, and the routed wires took back the last picoseconds that the repair had left. The run with the margin took 39 minutes on three cores of a shared machine, 19 of them in the router, and `make pnr-eq-stats` proved the routed statistics equal to their RTL in 20 minutes. The stream filters and gates have 229,155 cells and 302 macros before layout at the least sizes the bridge accepts, because the 1,024 filters and the 256 gates with their lists are package constants. Their tree over the 302 macros reached its earliest registers 536 ps after the edge at the slow corner. In the first two runs, with the port delays against the real clock, setup was missed at WC on the response output (`rsp`, read from the per-gate registers through the gate index select) by 29 to 42 ps, and the second, at 40% utilization with a hold margin of 30 ps, also missed setup by 172.8 ps on an input padded for hold and ended with 1,339 router violations, most of them at the pin edges of the narrower macro columns. With the port delays against a neighbour 436 ps down the tree, as for the buffer, the unit routes clean at 30% and meets setup at both corners and hold at WC, and every register and RAM path meets hold at BC, but hold is missed at BC by up to 29.0 ps on output ports (-30.7 ps with no hold margin, -29.0 ps with the margin of 30 ps in the table). The neighbour latency is one value for both corners, taken at the slow corner, while the unit's own tree at BC is about half as deep, so at BC the outputs are checked against a neighbour's register clocked far later than a BC neighbour's would be (doc/known_issues.rst, Layout of every unit). The run of the table took 21 minutes of flow stages on four cores, and the router's first pass left 41,516 violations, which its later passes cleared. `make pnr-eq-filter` proved the routed netlist of that run equal to its RTL in 152 seconds.
+The statistics are repaired for hold with a margin of 30 ps (`PNR_HOLD_MARGIN_stats` in syn/pnr/units.mk), and the buffer and the stream filters and gates likewise. Before the clear of every tile the statistics routed clean at 30 % utilization and met every target (180,266 cells, setup slack 265.4 and 1,037.9 ps, hold slack 3.0 and 16.5 ps, a clock tree latency of 389 to 655 ps with 266 ps of skew). A first run of that design with a margin of 0 ps had missed hold by 13.2 ps at WC and 5.3 ps at BC, on a path from a counter RAM's read data, whose macro sits near the root of the tree, to a register whose clock arrives 262 ps later. This version misses the DRC target. At 30 % its core came 2.3 µm short of the 12 rows of macros that the placement script chose, and the run stopped there. With the script taking one row fewer (syn/pnr/macros.tcl), the 179 macros stand in 17 columns of 11 with channels of 18 µm, and the router left 162 violations after five passes, in which the count stopped falling, 161 of them at the macros' pin edges. The final report refused to extract parasitics from the faulty wires, so the slacks of the row are timed on the global route's estimate of the wires, and the cells were not counted. A run at 25 % (14 columns of 13, with channels of 27 µm but 4.2 µm between the macros of a column) was worse, with 3,962 router violations, 3,910 of them at pin edges, and a clock tree latency of 446 to 720 ps that left setup 97.3 ps and hold 1.4 ps short at WC on the same estimate (875.2 and 4.4 ps of slack at BC), so the setting stays at 30 %. The flow stages took 19 minutes at 30 %, 11 of them in the router, and 17 minutes at 25 %. `make pnr-eq-stats` proved the routed netlist of the 30 % run equal to its RTL in 34 seconds, which shows the netlist equal, not the layout clean. The stream filters and gates have 229,155 cells and 302 macros before layout at the least sizes the bridge accepts, because the 1,024 filters and the 256 gates with their lists are package constants. Their tree over the 302 macros reached its earliest registers 536 ps after the edge at the slow corner. In the first two runs, with the port delays against the real clock, setup was missed at WC on the response output (`rsp`, read from the per-gate registers through the gate index select) by 29 to 42 ps, and the second, at 40% utilization with a hold margin of 30 ps, also missed setup by 172.8 ps on an input padded for hold and ended with 1,339 router violations, most of them at the pin edges of the narrower macro columns. With the port delays against a neighbour 436 ps down the tree, as for the buffer, the unit routes clean at 30% and meets setup at both corners and hold at WC, and every register and RAM path meets hold at BC, but hold is missed at BC by up to 29.0 ps on output ports (-30.7 ps with no hold margin, -29.0 ps with the margin of 30 ps in the table). The neighbour latency is one value for both corners, taken at the slow corner, while the unit's own tree at BC is about half as deep, so at BC the outputs are checked against a neighbour's register clocked far later than a BC neighbour's would be (doc/known_issues.rst, Layout of every unit). The run of the table took 21 minutes of flow stages on four cores, and the router's first pass left 41,516 violations, which its later passes cleared. `make pnr-eq-filter` proved the routed netlist of that run equal to its RTL in 152 seconds.
 
-The units of the table below changed after their rows' earlier runs and were laid out again on this version by `make pnr-NAME` and checked by `make pnr-eq-NAME`, on three cores of a shared machine. The row of the statistics is still from a run before the clear of every tile. Since the earlier runs the clears after reset write one row of every RAM tile at once (`write_all_tiles` of `nt_ram_1r1w`, one more term in each tile's write enable, driven by a register), which every unit with a RAM takes, the buffer's admission limits are floored at zero, and the host port keeps the first word of a frame that passes its length limit with its start and timestamp. The port's MACs, timestamp offset and transparent clock stage changed for the MAC merge continuations and for timing, and FRER's registers ignore the low two address bits. The times below are those of the flow stages and of the check as `make` printed them, and the last column names what the reference leaves unknown (below).
+The units of the table below changed after their rows' earlier runs and were laid out again on this version by `make pnr-NAME` and checked by `make pnr-eq-NAME`, on three cores of a shared machine. The statistics miss the DRC target on this version (below). Since the earlier runs the clears after reset write one row of every RAM tile at once (`write_all_tiles` of `nt_ram_1r1w`, one more term in each tile's write enable, driven by a register), which every unit with a RAM takes, the buffer's admission limits are floored at zero, and the host port keeps the first word of a frame that passes its length limit with its start and timestamp. The port's MACs, timestamp offset and transparent clock stage changed for the MAC merge continuations and for timing, and FRER's registers ignore the low two address bits. The times below are those of the flow stages and of the check as `make` printed them, and the last column names what the reference leaves unknown (below).
 
 | Unit | Flow stages (s) | Equivalence check (s) | Unknown in the reference |
 | --- | --- | --- | --- |
@@ -124,6 +124,7 @@ The units of the table below changed after their rows' earlier runs and were lai
 | FRER | 114 | 7 | none |
 | MAC table | 941 | 23 | none |
 | Stream identification, 15 % utilization | 528 | 78 | the read past the end of the cuckoo path, and the unlisted values of `unique case` selects |
+| Statistics, 30 %, 162 router violations | 1,145 | 34 | none |
 | Buffer | 1,032 | 94 | undriven outputs of interfaces at their default sizes, and the read past the end of a three-entry queue |
 
 The time base, the ingress and the register file were not laid out again, because neither their RTL nor any module they instantiate has changed since their rows' runs. The package only gained the tile depth and a function for the clear length, which none of them uses, and lost a field of the edit record, which none of them carries. The egress parts other than the reader were laid out before the clears of every tile and before a gate list applied the close of a pending swap also before its first swap and showed its admin clear at a new output, and were not laid out again. The reader's row is from a run after its last change, in which the test of a response landing in a ring slot is formed once, and `make pnr-eq-egress_reader` proved that netlist equal to its RTL in 10 seconds.
