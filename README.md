@@ -109,11 +109,11 @@ The table gives the figures of `make pnr` (`make pnr-NAME` for one unit, by the 
 | Egress class queue | `nt_egress_queue`, 2,048 descriptors | 63,639 | 112 | 87.1 / 548.4 | 36.1 / 35.4 | 0 | 0 | equal | met |
 | Egress read counts | `nt_egress_read_count`, 32,768 cells a bank | 112,141 | 256 | 254.6 / 1,023.4 | 59.2 / 16.2 | 0 | 0 | equal | met |
 
-The register file macros are placed by syn/pnr/macros.tcl, which the flow sources as its macro placement script, with the halo kept at 2 µm. The macros stand in columns spread evenly over the core, each with its pin edge facing west, and every column sits at the east end of its slot, so the open core west of a column is a routing channel that only that column's pins reach. The channel is sized from the 210 pins of the edge and the 48 nm pitch of M5, plus the halo on both sides (14.1 µm), and the script stops the run when the core can't hold the columns. The pin edge is kept 0.080 µm past a multiple of 0.144 µm, where no M5 track runs through the pins. With the flow's own macro placer, which packs the macros 2 µm apart with pin edges facing each other, the VLAN table ended with 1,929 and 3,068 router DRC violations, FRER with 3,731 and stream identification with 5,375 when it was stopped, every one within 1 µm of a macro, and a hand placement in back-to-back pairs with 10 µm channels gave 4,722 on the VLAN table. The first run of the columns, without the track offset, routed the VLAN table clean, but FRER still had 4,147 after the router's third pass, 6 to 25 times as many at the columns whose pins an M5 track crossed as at the others, so that run was stopped and the offset added. Stream identification at 30 % utilization had a global route 17,069 tracks over capacity and 3,439 router faults after the third pass, almost all at the macros' pins, and was stopped. At 20 % it routed clean before the clear of every tile, but this version at 20 % ended with the global route 4,029 tracks over capacity, its tightest area at a pin edge, and 234 router faults after five passes, in which the count stopped falling, 232 of them within 1 µm of a macro at its pin edge. At 15 % (syn/pnr/units.mk) it routes clean.
+The register file macros are placed by syn/pnr/macros.tcl, which the flow sources as its macro placement script, with the halo kept at 2 µm. The macros stand in columns spread evenly over the core, each with its pin edge facing west, and every column sits at the east end of its slot, so the open core west of a column is a routing channel that only that column's pins reach. The channel is sized from the 210 pins of the edge and the 48 nm pitch of M5, plus the halo on both sides (14.1 µm). The script takes a row fewer when the slots come out too short for the macros with both halos, and stops the run when the core can't hold the columns. The pin edge is kept 0.080 µm past a multiple of 0.144 µm, where no M5 track runs through the pins. With the flow's own macro placer, which packs the macros 2 µm apart with pin edges facing each other, the VLAN table ended with 1,929 and 3,068 router DRC violations, FRER with 3,731 and stream identification with 5,375 when it was stopped, every one within 1 µm of a macro, and a hand placement in back-to-back pairs with 10 µm channels gave 4,722 on the VLAN table. The first run of the columns, without the track offset, routed the VLAN table clean, but FRER still had 4,147 after the router's third pass, 6 to 25 times as many at the columns whose pins an M5 track crossed as at the others, so that run was stopped and the offset added. Stream identification at 30 % utilization had a global route 17,069 tracks over capacity and 3,439 router faults after the third pass, almost all at the macros' pins, and was stopped. At 20 % it routed clean before the clear of every tile, but this version at 20 % ended with the global route 4,029 tracks over capacity, its tightest area at a pin edge, and 234 router faults after five passes, in which the count stopped falling, 232 of them within 1 µm of a macro at its pin edge. At 15 % (syn/pnr/units.mk) it routes clean.
 
 The statistics are repaired for hold with a margin of 30 ps (`PNR_HOLD_MARGIN_stats` in syn/pnr/units.mk), and the buffer and the stream filters and gates likewise. Before the clear of every tile the statistics routed clean at 30 % utilization and met every target (180,266 cells, setup slack 265.4 and 1,037.9 ps, hold slack 3.0 and 16.5 ps, a clock tree latency of 389 to 655 ps with 266 ps of skew). A first run of that design with a margin of 0 ps had missed hold by 13.2 ps at WC and 5.3 ps at BC, on a path from a counter RAM's read data, whose macro sits near the root of the tree, to a register whose clock arrives 262 ps later. This version misses the DRC target. At 30 % its core came 2.3 µm short of the 12 rows of macros that the placement script chose, and the run stopped there. With the script taking one row fewer (syn/pnr/macros.tcl), the 179 macros stand in 17 columns of 11 with channels of 18 µm, and the router left 162 violations after five passes, in which the count stopped falling, 161 of them at the macros' pin edges. The final report refused to extract parasitics from the faulty wires, so the slacks of the row are timed on the global route's estimate of the wires, and the cells were not counted. A run at 25 % (14 columns of 13, with channels of 27 µm but 4.2 µm between the macros of a column) was worse, with 3,962 router violations, 3,910 of them at pin edges, and a clock tree latency of 446 to 720 ps that left setup 97.3 ps and hold 1.4 ps short at WC on the same estimate (875.2 and 4.4 ps of slack at BC), so the setting stays at 30 %. The flow stages took 19 minutes at 30 %, 11 of them in the router, and 17 minutes at 25 %. `make pnr-eq-stats` proved the routed netlist of the 30 % run equal to its RTL in 34 seconds, which shows the netlist equal, not the layout clean. The stream filters and gates have 229,155 cells and 302 macros before layout at the least sizes the bridge accepts, because the 1,024 filters and the 256 gates with their lists are package constants. Their tree over the 302 macros reached its earliest registers 536 ps after the edge at the slow corner. In the first two runs, with the port delays against the real clock, setup was missed at WC on the response output (`rsp`, read from the per-gate registers through the gate index select) by 29 to 42 ps, and the second, at 40% utilization with a hold margin of 30 ps, also missed setup by 172.8 ps on an input padded for hold and ended with 1,339 router violations, most of them at the pin edges of the narrower macro columns. With the port delays against a neighbour 436 ps down the tree, as for the buffer, the unit routes clean at 30% and meets setup at both corners and hold at WC, and every register and RAM path meets hold at BC, but hold is missed at BC by up to 29.0 ps on output ports (-30.7 ps with no hold margin, -29.0 ps with the margin of 30 ps in the table). The neighbour latency is one value for both corners, taken at the slow corner, while the unit's own tree at BC is about half as deep, so at BC the outputs are checked against a neighbour's register clocked far later than a BC neighbour's would be (doc/known_issues.rst, Layout of every unit). The run of the table took 21 minutes of flow stages on four cores, and the router's first pass left 41,516 violations, which its later passes cleared. `make pnr-eq-filter` proved the routed netlist of that run equal to its RTL in 152 seconds.
 
-The units of the table below changed after their rows' earlier runs and were laid out again on this version by `make pnr-NAME` and checked by `make pnr-eq-NAME`, on three cores of a shared machine. The statistics miss the DRC target on this version (below). Since the earlier runs the clears after reset write one row of every RAM tile at once (`write_all_tiles` of `nt_ram_1r1w`, one more term in each tile's write enable, driven by a register), which every unit with a RAM takes, the buffer's admission limits are floored at zero, and the host port keeps the first word of a frame that passes its length limit with its start and timestamp. The port's MACs, timestamp offset and transparent clock stage changed for the MAC merge continuations and for timing, and FRER's registers ignore the low two address bits. The times below are those of the flow stages and of the check as `make` printed them, and the last column names what the reference leaves unknown (below).
+The units of the table below changed after their rows' earlier runs and were laid out again on this version by `make pnr-NAME` and checked by `make pnr-eq-NAME`, on three cores of a shared machine. The statistics miss the DRC target on this version (above). Since the earlier runs the clears after reset write one row of every RAM tile at once (`write_all_tiles` of `nt_ram_1r1w`, one more term in each tile's write enable, driven by a register), which every unit with a RAM takes, the buffer's admission limits are floored at zero, and the host port keeps the first word of a frame that passes its length limit with its start and timestamp. The port's MACs, timestamp offset and transparent clock stage changed for the MAC merge continuations and for timing, and FRER's registers ignore the low two address bits. The times below are those of the flow stages and of the check as `make` printed them, and the last column names what the reference leaves unknown (below).
 
 | Unit | Flow stages (s) | Equivalence check (s) | Unknown in the reference |
 | --- | --- | --- | --- |
@@ -131,9 +131,9 @@ The time base, the ingress and the register file were not laid out again, becaus
 
 The classification pipeline's own stages (ingress arbiter, forwarding decision, delay lines) are not laid out alone: the arbiter has 13,393 ports and no die of its cells' size has room for them. The register file was laid out with a hold uncertainty of 50 ps and the other units with 20 ps, the value in syn/pnr/constraint.sdc, which gives the reason; the hold slack in the table is against the value of its run. The ingress needed the smaller value: with 50 ps its hold repair reached the flow's buffer limit and left -22.4 ps at BC.
 
-The equivalence check of a routed unit (`make pnr-eq-NAME`, after `make pnr-NAME`) takes the inner stages that synthesis writes beside the netlist as hints, which let it pair the registers of the RTL with those of the netlist, and it fails when they are missing. Without them the routed ingress and stream identification got no answer, the ingress after 42 minutes with a budget of 3,000 seconds. An output or net that the RTL leaves unknown may take any value in the check when the reference's findings name it, because no netlist can match an unknown value whatever it holds (tools/README.rst). Five units have such findings. The ingress laid out alone takes the request interface at its default size of 17 channels, and at four ports it drives 9 of them, so the others are undriven there (in the bridge the interface is sized to the channels present). Every driven output of the routed ingress was also shown equal under the strict rule, by a check of a copy of the routed netlist limited to those 9 channels that is not a make target. Stream identification reads one entry past the end of its cuckoo path in a select that then discards the value (doc/known_issues.rst). The host port and the port have `unique case` statements whose unlisted values the reference leaves unknown, and copies of their checks under the strict rule, which are not make targets, proved the routed netlists of this version equal in 2 and 43 seconds. With the hints, `make pnr-eq-ingress` proved the routed ingress equal in 107 seconds and `make pnr-eq-streamid` the routed stream identification of this version in 78 seconds. The ingress and time base figures of the table are from their latest runs (22.7 minutes on two cores for the ingress), and the gate control list, whose check had no answer after 1,652 seconds without them, was proved equal in 60 seconds with them. Every unit laid out again on this version was checked with the hints. The register file's result and those of the egress parts other than the reader and the gate control list are from runs before the hints were added.
+The equivalence check of a routed unit (`make pnr-eq-NAME`, after `make pnr-NAME`) takes the inner stages that synthesis writes beside the netlist as hints, which let it pair the registers of the RTL with those of the netlist, and it fails when they are missing. Without them the routed ingress and stream identification got no answer, the ingress after 42 minutes with a budget of 3,000 seconds. An output or net that the RTL leaves unknown may take any value in the check when the reference's findings name it, because no netlist can match an unknown value whatever it holds (tools/README.rst). Five units have such findings. The ingress laid out alone takes the request interface at its default size of 17 channels, and at four ports it drives 9 of them, so the others are undriven there (in the bridge the interface is sized to the channels present). Every driven output of the routed ingress was also shown equal under the strict rule, by a check of a copy of the routed netlist limited to those 9 channels that is not a make target. Stream identification reads one entry past the end of its cuckoo path in a select that then discards the value (doc/known_issues.rst). The host port and the port have `unique case` statements whose unlisted values the reference leaves unknown, and copies of their checks under the strict rule, which are not make targets, proved the routed netlists of this version equal in 2 and 43 seconds. The buffer's findings are given with its layout below. With the hints, `make pnr-eq-ingress` proved the routed ingress equal in 107 seconds and `make pnr-eq-streamid` the routed stream identification of this version in 78 seconds. The ingress and time base figures of the table are from their latest runs (22.7 minutes on two cores for the ingress), and the gate control list, whose check had no answer after 1,652 seconds without them, was proved equal in 60 seconds with them. Every unit laid out again on this version was checked with the hints. The register file's result and those of the egress parts other than the reader and the gate control list are from runs before the hints were added.
 
-The depth of the buffer's data, link and free list RAMs follows its pool, which fewer ports only fold into fewer and deeper banks. At four ports the full pool of 65,536 cells gives the buffer 3,072 macros (248,802 cells before layout), so the layout takes a pool of 4,096 cells (`POOL_CELLS`), which leaves 192 macros and 130,685 cells before layout in this version. A unit's port delays stand for neighbours whose registers sit 100 to 200 ps down a clock tree like those of the smaller units. Beside a unit with a far deeper tree the neighbours' registers hang as deep on the chip's tree, so syn/pnr/constraint.sdc gives the port delays of such a unit against a virtual clock whose source latency is the neighbours' extra latency (`PNR_NEIGHBOUR_LATENCY` in syn/pnr/units.mk). The maximum delays take the latency too, so setup is timed against the same neighbour, and units without the setting keep the constraints of the real clock. In the buffer's first run, against the real clock, its tree had a latency of 352 to 706 ps, and its inputs, allowed to arrive 200 ps after the edge, reached registers clocked up to 855 ps after it. The hold repair stopped at the flow's limit of 54,832 buffers, and hold was missed by 529.6 ps at WC and 244.5 ps at BC on inputs and by 50.3 ps between registers. The buffer now takes 252 ps, its earliest register's latency of 352 ps less the 100 ps that the port delays already count. The hold repair then met its margin of 30 ps, and the layout met every target. In the run of the table, on this version, the repair inserted 35,633 hold buffers and the clock tree step left a latency of 338 to 506 ps (skew 168 ps). The closest hold path at WC runs from a data RAM's read data into the bank's response register, whose clock arrives 170 ps after the RAM's, and the RAM's read time of 218 ps and the read select make that up with 65.6 ps to spare. At BC it is a register of a line's pending writes that holds its own value (24.1 ps). The flow stages took 17 minutes in one `make pnr-buffer` on three cores, 11 of them in the router, which peaked at 4.7 GB. Its equivalence check, without the synthesis stages, had no answer after 57 minutes. With them `make pnr-eq-buffer` proved the routed buffer of this version equal in 94 seconds. Its reference leaves unknown the outputs of lines 9 to 16 and of banks 2 and 3, which the buffer's interfaces hold at their default sizes and the four-port buffer does not drive, and a read of a line's three-entry bank queue at the fourth value of its 2-bit pointer, which the pointer never takes after reset by a reading of the RTL.
+The depth of the buffer's data, link and free list RAMs follows its pool, which fewer ports only fold into fewer and deeper banks. At four ports the full pool of 65,536 cells gives the buffer 3,072 macros (248,802 cells before layout), so the layout takes a pool of 4,096 cells (`POOL_CELLS`), which leaves 192 macros and 130,685 cells before layout in this version. A unit's port delays stand for neighbours whose registers sit 100 to 200 ps down a clock tree like those of the smaller units. Beside a unit with a far deeper tree the neighbours' registers hang as deep on the chip's tree, so syn/pnr/constraint.sdc gives the port delays of such a unit against a virtual clock whose source latency is the neighbours' extra latency (`PNR_NEIGHBOUR_LATENCY` in syn/pnr/units.mk). The maximum delays take the latency too, so setup is timed against the same neighbour, and units without the setting keep the constraints of the real clock. In the buffer's first run, against the real clock, its tree had a latency of 352 to 706 ps, and its inputs, allowed to arrive 200 ps after the edge, reached registers clocked up to 855 ps after it. The hold repair stopped at the flow's limit of 54,832 buffers, and hold was missed by 529.6 ps at WC and 244.5 ps at BC on inputs and by 50.3 ps between registers. The buffer now takes 252 ps, its earliest register's latency of 352 ps less the 100 ps that the port delays already count. The hold repair then met its margin of 30 ps, and the layout met every target. In the run of the table, on this version, the repair inserted 35,633 hold buffers and the clock tree step left a latency of 338 to 506 ps (skew 168 ps). The closest hold path at WC runs from a data RAM's read data into the bank's response register, whose clock arrives 170 ps after the RAM's, and the RAM's read time of 218 ps and the read select make that up with 65.6 ps to spare. At BC it is a register of a line's pending writes that holds its own value (24.1 ps). The flow stages took 17 minutes in one `make pnr-buffer` on three cores, 11 of them in the router, which peaked at 4.7 GB. Its equivalence check, without the synthesis stages, had no answer after 57 minutes. With them `make pnr-eq-buffer` proved the routed buffer of this version equal in 94 seconds. Its reference leaves unknown the outputs of lines 9 to 16 and of banks 2 and 3, which the buffer's interfaces hold at their default sizes and the four-port buffer does not drive, and a read of a line's three-entry bank queue at the fourth value of its 2-bit pointer, which the pointer never takes after reset, by a reading of the RTL.
 
 The egress block holds 1,072 macros and 481,178 cells before layout at four ports, because its read counts follow the pool of 65,536 cells (`TOTAL_CELLS` in nt_pkg) and its queues hold 2,048 descriptors a port (`DESC_PER_PORT`), both package constants, and its gate lists and readers keep most of its registers. It is therefore laid out by its parts (`EGRESS_PARTS` in syn/pnr/units.mk, `make pnr-egress_NAME`): one unit for each of the 13 modules that `nt_egress` instantiates, at the parameters of the four-port block. The host's scheduler and editor, the express readers and the editors and R-TAG stages of ports 1 to 3 differ from the laid-out forms only by a constant and are not laid out apart. The logic of `nt_egress` itself (7,300 cells and 92 registers by a synthesis with the 13 parts as black boxes: the start permits, class eligibility, idle counters, the count selection of each bank and the bus assembly) is not laid out, and no path from one part to another is timed, each part being timed against the SDC's port delays alone. Every part met its targets in its first run. The read counts (256 macros) and the class queue (112 macros) left 7,075 and 7,582 router violations after the router's first pass and none at the end, and took 25 and 30 minutes on two cores, the other parts 2 to 13 minutes on one core. The read count RAM uses 4 of the 64 bits of each macro, so 512 of the block's macros are a sixteenth full. Their clock trees reach 707 and 608 ps, and their inputs meet hold against the real clock's port delays.
 
