@@ -72,7 +72,7 @@ One target is not met in this release, and doc/known_issues.rst gives it with it
 | Invariants: every cell freed exactly once, frames of a class in order, a sequence number passed at most once within the recovery history, no bucket above its burst | proved at small sizes, each also asserted in every simulation | 21 proof jobs pass, every one unbounded (induction or property-directed reachability); assumptions and what is not proved in doc/known_issues.rst | `make formal` |
 | Mutant table, 70 deliberate test bugs drawn by script | each killed, proved equivalent or waived, at most two waived | 67 killed, 1 proved equivalent, 2 waived | `make mutants` |
 
-The synthesis figure was made on the design before five later changes, which were not synthesized: the clears after reset write one row of every RAM tile at once (one more term in each tile's write enable, from a register), the buffer's admission limits are floored at zero (a compare and a select ahead of each limit register), the host port keeps a first word that passes its length limit with its start and timestamp (129 more registers), a gate list applies the close of a pending swap also before its first swap (a select of an existing close in place of a constant) and the egress block's `clear_done` also waits for the admin gate lists' clears (an AND of registers on that output), and the egress reader forms its test of a response landing in a ring slot once. The reader was laid out after its change and meets every target (section Layout). The others were judged from the RTL alone.
+The synthesis figure was made on the design before five later changes, which were not synthesized: the clears after reset write one row of every RAM tile at once (one more term in each tile's write enable, from a register), the buffer's admission limits are floored at zero (a compare and a select ahead of each limit register), the host port keeps a first word that passes its length limit with its start and timestamp (129 more registers), a gate list applies the close of a pending swap also before its first swap (a select of an existing close in place of a constant) and the egress block's `clear_done` also waits for the admin gate lists' clears (an AND of registers on that output), and the egress reader forms its test of a response landing in a ring slot once. Every unit outside the egress block whose RTL changed was laid out again on this version, and each meets every target but the statistics, which leave 162 router violations at their macros' pin edges (section Layout). The reader was laid out after its change and meets every target. The changes in the other egress parts were judged from the RTL alone.
 
 The line rate, latency, preemption delay and start permit rows were measured under the default simulator on this version, in which the egress reader reads the frame behind a frame of up to four cells ahead of that frame's start and the read counts take the deferred counts by turns, by `top_line_rate`, `top_line_rate_rtag`, `top_min_line_rate_rtag`, `top_latency`, `top_express_busy_banks`, `top_mm_preempt_delay` and `top_sched_permit`. Only the random-mix line rate moved, from 1,114 gaps averaging 11.98 bytes, and `top_sched_s3` passed on the same version. The maximum build's burst, measured by `top_max_regression` on the same version, moved from 291 gaps.
 
