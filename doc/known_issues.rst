@@ -28,7 +28,7 @@ Weaknesses
    * - Coverage measure
      - ``make coverage`` reports from CI's own runs, in which only the top-level tests run under Verilator, so the unit tests add no coverage data. It reached 98.6% of the RTL's lines (6,569 of 6,664) and 97.0% of its branches (2,654 of 2,737) over the 76 top-level tests, against 90% of each, and hit all 60 cover points (``.ci/run`` under ``taskset -c 0,1``, on this version before the last changes of the egress block). The earlier count over every unit and top-level test (99.7% and 99.4%, on the release before this one) left 16 arms untaken, so about 67 of the 83 arms that CI's runs leave untaken are taken only by unit tests. A branch is every arm of an if, an else-if chain, a case and a conditional operator, counted once for its place in the source. Seven arms begin with a ``return``, which Verilator 5.052 never counts, so they stay missed whatever the tests do (``reduce_step``, ``charged`` and ``family_rows``). The test plan lists the untaken arms by file.
    * - Unknown values accepted by the layout equivalence check
-     - The equivalence check of a routed unit lets an output or net that the reference's findings name as unknown take any value. In ``make pnr-eq-ingress`` these are the request outputs of channels 9 to 16, which the ingress laid out alone leaves undriven because the request interface takes its default size of 17 channels at four ports. A check of a copy of the routed netlist limited to the 9 driven channels showed every driven output equal under the strict rule, and that check is not a make target. In ``make pnr-eq-streamid`` it is the read one entry past the end of the cuckoo path in ``nt_stream_id_path`` (``move_dest``), whose value the select on the last index discards in every state the path reaches, by a reading of the RTL, not by a proof. Under the strict rule the check of the routed stream identification had no answer at a budget of 900 seconds. The host port and the port have ``unique case`` statements whose unlisted values the reference leaves unknown, so ``make pnr-eq-host`` and ``make pnr-eq-port`` take the same rule. Copies of those two checks under the strict rule, which are not make targets, proved the routed netlists of this version equal. In ``make pnr-eq-buffer`` the unknowns are the outputs of lines 9 to 16 and of banks 2 and 3, which the four-port buffer laid out alone leaves undriven because its interfaces take their default sizes, and the read of a line's three-entry bank queue at the fourth value of its pointer, which the pointer never takes after reset, by a reading of the RTL. No strict check of the buffer was run.
+     - The equivalence check of a routed unit lets an output or net that the reference's findings name as unknown take any value. In ``make pnr-eq-ingress`` these are the request outputs of channels 9 to 16, which the ingress laid out alone leaves undriven because the request interface takes its default size of 17 channels at four ports. A check of a copy of the routed netlist limited to the 9 driven channels showed every driven output equal under the strict rule, and that check is not a make target. In ``make pnr-eq-streamid`` it is the read one entry past the end of the cuckoo path in ``nt_stream_id_path`` (``move_dest``), whose value the select on the last index discards in every state the path reaches, by a reading of the RTL, not by a proof. Under the strict rule the check of the routed stream identification had no answer at a budget of 900 seconds, also for the layout of this version. The host port and the port have ``unique case`` statements whose unlisted values the reference leaves unknown, so ``make pnr-eq-host`` and ``make pnr-eq-port`` take the same rule. Copies of those two checks under the strict rule, which are not make targets, proved the routed netlists of this version equal. In ``make pnr-eq-buffer`` the unknowns are the outputs of lines 9 to 16 and of banks 2 and 3, which the four-port buffer laid out alone leaves undriven because its interfaces take their default sizes, and the read of a line's three-entry bank queue at the fourth value of its pointer, which the pointer never takes after reset, by a reading of the RTL. No strict check of the buffer was run.
    * - Port delays of units with a deep clock tree
      - The buffer's port delays are given against a virtual clock with a source latency of 252 ps (syn/pnr/units.mk), taken from its own tree at the slow corner, because a neighbour on the chip's tree is taken to reach its registers no sooner than the buffer does. No neighbour has been laid out beside it and the chip's tree is not built, so the value is not confirmed. One value serves both corners, while the tree at BC is about half as deep, so the BC hold check of the inputs (195.3 ps of slack in the layout of this version) is timed against a later neighbour than a BC one would be. Scaled like the tree, the slack would be about 69 ps, by reasoning, not by a run. The register file macro has timing at one corner only, so the BC hold of RAM read paths assumes the macro is no faster at BC.
    * - Egress block laid out by its parts
