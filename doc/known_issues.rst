@@ -23,18 +23,18 @@ Weaknesses
 
    * - Item
      - Reason
-   * - Layout of every unit
-     - ``make pnr`` lays out each unit alone at reduced sizes, and the egress block by its 13 parts (README, section Layout), and every unit and part routes clean and meets setup and hold at both corners. No layout figure of the whole bridge is claimed, and ``make synth`` gives the synthesis figure of the default build. ``make formal`` proves the properties listed in the test plan, not the whole design. The stream filters and gates meet hold at BC on their outputs only with a second hold repair of the outputs against a neighbour 100 ps later than the port delays' (70.2 ps of slack), because the hold repair works on estimates of the clock tree and the routed tree comes out faster. Without it the best of four runs missed by 29.0 ps. The margin of 100 ps was chosen from the 53 ps after the tree in a run stopped in the router and the -29.0 ps of an earlier routed run with the same settings, a drop of 82 ps, and no smaller margin was tried. The whole egress block's layout takes the same repair (entry Egress block layout).
+   * - Output hold repair of the stream filters and gates
+     - The stream filters and gates meet hold at BC on their outputs only with a second hold repair of the outputs against a neighbour 100 ps later than the port delays' (70.2 ps of slack), because the hold repair works on estimates of the clock tree and the routed tree comes out faster. Without it the best of four runs missed by 29.0 ps. The margin of 100 ps was chosen from the 53 ps after the tree in a run stopped in the router and the -29.0 ps of an earlier routed run with the same settings, a drop of 82 ps, and no smaller margin was tried. The whole egress block's layout takes the same repair (entry Egress block layout).
    * - Clock margin at the slow corner
      - ``make synth`` on this version estimates the layout of the default build at 2,495 ps against 2,560 ps (2,173,228 cells, 456,466 registers), so the clock is met with 65 ps to spare. Synthesis aims at 96% of the period (tools/README.rst), and the slacks here are against the period. Six paths keep less than 100 ps: a gate list's admin window, from ``window_fresh`` through the window select into the scheduler's register read (42.9 ps), kept so that the window is never behind its index (egress unit document); the start engine's remainder, ``bit_index`` into ``ns_rem`` (65.0 ps); the deferred count FIFO's ``head_bank`` (88.5 ps); the read count's ``clear_done`` output (93.7 ps); a gate list's ``entry_close_step`` (94.4 ps); and the queue's ``pop_desc_index`` (96.3 ps). Every other listed path keeps at least 102.8 ps. The estimate of the whole design moves between runs of nearly the same design. On this version before its last four changes (the time base's set with an adjustment, the recovery registers' address bits, the stream table size check and the reader's discard rule) it gave 2,633 ps, missed on a path from ``m_axis_tready`` through the host channel's editor into its deferred count FIFO, and with those changes but the reader's 2,585 ps, missed on the shaper credit. An output register with a skid entry in the host port, which took ``m_axis_tready`` off that path, made synthesis report the clock out of reach (4,932 ps, with a high-fanout net of the stream filter left unbuffered), so it was taken back and the path from ``m_axis_tready`` stays as it was. Earlier versions, aimed at the whole period, gave 2,572 to 2,662 ps with a different latest path each time. Units flattened into the top (the stream filters and gates, the recovery functions and the meters) show only when they hold one of the listed paths, so in this run every path of theirs keeps at least 102.8 ps. ``step_ns_next`` into the gate lists stays combinational (entry below), and its paths keep at least 94.4 ps.
    * - Coverage measure
      - ``make coverage`` reports from CI's own runs, in which only the top-level tests run under Verilator, so the unit tests add no coverage data. It reached 98.6% of the RTL's lines (6,569 of 6,664) and 97.0% of its branches (2,654 of 2,737) over the 76 top-level tests, against 90% of each, and hit all 60 cover points (``.ci/run`` under ``taskset -c 0,1``, on this version before the last changes of the egress block). The earlier count over every unit and top-level test (99.7% and 99.4%, on the release before this one) left 16 arms untaken, so about 67 of the 83 arms that CI's runs leave untaken are taken only by unit tests. A branch is every arm of an if, an else-if chain, a case and a conditional operator, counted once for its place in the source. Seven arms begin with a ``return``, which Verilator 5.052 never counts, so they stay missed whatever the tests do (``reduce_step``, ``charged`` and ``family_rows``). The test plan lists the untaken arms by file.
    * - Unknown values accepted by the layout equivalence check
-     - The equivalence check of a routed unit lets an output or net that the reference's findings name as unknown take any value. In ``make pnr-eq-ingress`` these are the request outputs of channels 9 to 16, which the ingress laid out alone leaves undriven because the request interface takes its default size of 17 channels at four ports. A check of a copy of the routed netlist limited to the 9 driven channels showed every driven output equal under the strict rule, and that check is not a make target. In ``make pnr-eq-streamid`` it is the read one entry past the end of the cuckoo path in ``nt_stream_id_path`` (``move_dest``), whose value the select on the last index discards in every state the path reaches, by a reading of the RTL, not by a proof. Under the strict rule the check of the routed stream identification had no answer at a budget of 900 seconds, also for the layout of this version. The host port and the port have ``unique case`` statements whose unlisted values the reference leaves unknown, so ``make pnr-eq-host`` and ``make pnr-eq-port`` take the same rule. Copies of those two checks under the strict rule, which are not make targets, proved the routed netlists of this version equal. In ``make pnr-eq-buffer`` the unknowns are the outputs of lines 9 to 16 and of banks 2 and 3, which the four-port buffer laid out alone leaves undriven because its interfaces take their default sizes, and the read of a line's three-entry bank queue at the fourth value of its pointer, which the pointer never takes after reset, by a reading of the RTL. No strict check of the buffer was run.
+     - The equivalence check of a routed unit lets an output or net that the reference's findings name as unknown take any value. In ``make pnr-eq-ingress`` these are the request outputs of channels 9 to 16, which the ingress laid out alone leaves undriven because the request interface takes its default size of 17 channels at four ports. A check of a copy of the routed netlist limited to the 9 driven channels showed every driven output equal under the strict rule, and that check is not a make target. In ``make pnr-eq-streamid`` it is the read one entry past the end of the cuckoo path in ``nt_stream_id_path`` (``move_dest``), whose value the select on the last index discards in every state the path reaches, by a reading of the RTL, not by a proof. Under the strict rule the check of the routed stream identification had no answer at a budget of 900 seconds, also for the layout of this version. The host port and the port have ``unique case`` statements whose unlisted values the reference leaves unknown, so ``make pnr-eq-host`` and ``make pnr-eq-port`` take the same rule. Copies of those two checks under the strict rule, which are not make targets, proved the routed netlists of this version equal. In ``make pnr-eq-buffer`` the unknowns are the outputs of lines 9 to 16 and of banks 2 and 3, which the four-port buffer laid out alone leaves undriven because its interfaces take their default sizes, and the read of a line's three-entry bank queue at the fourth value of its pointer, which the pointer never takes after reset, by a reading of the RTL. No strict check of the buffer was run. In ``make pnr-eq-filter`` it is the read of the 9-entry ``no_match_drop`` by a 4-bit index, by a register read address in ``nt_filter_gate`` and by a frame's port in ``nt_stream_filter``, which synthesis flags as able to pass the end. Only mapped register addresses and ports 0 to 8 reach it, by a reading of the RTL, not by a proof, and the routed filter was not checked under the strict rule. In ``make pnr-eq-egress`` it is the reads that synthesis flags as able to pass the end of ``credit`` in ``nt_sched_regs`` and of the operands of ``nt_gate_start``'s bit-serial steps, which were not checked further.
    * - Port delays of units with a deep clock tree
      - The buffer's port delays are given against a virtual clock with a source latency of 252 ps (syn/pnr/units.mk), taken from its own tree at the slow corner, because a neighbour on the chip's tree is taken to reach its registers no sooner than the buffer does. No neighbour has been laid out beside it and the chip's tree is not built, so the value is not confirmed. One value serves both corners, while the tree at BC is about half as deep, so the BC hold check of the inputs (195.3 ps of slack in the layout of this version) is timed against a later neighbour than a BC one would be. Scaled like the tree, the slack would be about 69 ps, by reasoning, not by a run. The register file macro has timing at one corner only, so the BC hold of RAM read paths assumes the macro is no faster at BC.
-   * - Egress block laid out by its parts
-     - ``make pnr`` lays out the 13 modules that ``nt_egress`` instantiates, each alone (README, section Layout). The logic of ``nt_egress`` itself (7,300 cells, 92 registers) is not laid out, and no path from one part to another is timed, since each part is timed against the SDC's port delays alone. The tightest part boundary is the bank read arbiter's combinational path from a request key to a grant, 17.2 ps of setup slack at WC against an input and an output delay of 850 ps each. The read counts and the class queue have clock trees of up to 707 and 608 ps, and their inputs meet hold against the real clock's minimum delay of 200 ps, which the buffer's run showed to be optimistic beside so deep a tree. The host's scheduler and editor, the express readers and the editors and R-TAG stages of ports 1 to 3 are forms of the laid-out modules that differ by a constant and are not laid out. A synthesis of the whole ``nt_egress`` alone at four ports (481,178 cells) misses the clock by 311 ps on a path from the input ``time_in.step_ns`` into a gate list's restart engine, which the port's input delay of 850 ps starts late. In the bridge that input is the time base's ``step_ns_next``, formed from registers (entry below), and ``make synth`` meets the clock on it.
+   * - Egress block layout
+     - ``make pnr`` lays out the 13 modules of the egress block, each alone (README, section Layout), because the layout of the whole block (``make pnr-egress``, four ports with a pool of 4,096 cells and 512 descriptors a port) has not routed clean. Its one run, resumed from its own global route after the machine ran out of memory in the router, stopped with 277 router violations, 201 of them in the channel west of one macro column near the die's bottom edge, and the extraction refused the layout, so it gives no routed timing. After global routing it missed setup at WC by 61.1 ps on a path within channel 2 from the reader's frame entry into the editor's data register, a path between two parts that their own layouts do not time, and by 31.8 ps on an editor's output against the port delay of 850 ps. ``make pnr-eq-egress`` proved its routed netlist equal to the RTL in 247 seconds, with the reads past the end that the entry Unknown values accepted by the layout equivalence check names taken as free. The part runs time each part against the SDC's port delays alone. The tightest part boundary there is the bank read arbiter's combinational path from a request key to a grant, 17.2 ps of setup slack at WC against an input and an output delay of 850 ps each. The read counts and the class queue have clock trees of up to 707 and 608 ps, and their inputs meet hold against the real clock's minimum delay of 200 ps, which the buffer's run showed to be optimistic beside so deep a tree. The host's scheduler and editor, the express readers and the editors and R-TAG stages of ports 1 to 3 are forms of the laid-out modules that differ by a constant and are not laid out. A synthesis of the whole ``nt_egress`` alone misses the clock on a path from an input of the time interface into a gate list's restart engine, which the port's input delay of 850 ps starts late: by 311 ps from ``time_in.step_ns`` at the full sizes (481,178 cells) and by 292 ps from ``time_in.jump`` at the layout's sizes (458,546 cells). In the bridge these inputs come from the time base's registers (``step_ns_next`` through the adder of the entry below), and ``make synth`` meets the clock on them. The reduced pool and descriptor count are built only by that layout and by ``make test-egress_4p_reduced``, which runs the fill, random and reset scenarios of the testbench.
    * - Read count RAM use
      - The read counts of a bank are 4 bits wide and sit in tiles of the 64-bit register file macro, one count a row, so at four ports 512 of the egress block's 1,072 macros hold a sixteenth of their capacity. Sixteen counts a row would need a write of one count within a row.
    * - Step of the next cycle into the gate lists

@@ -69,7 +69,9 @@ PNR_NEIGHBOUR_LATENCY_buffer = 252
 # The whole egress block at four ports takes a pool of 4,096 cells, as the buffer does, and 512 descriptors
 # a port, the least count at which each queue RAM passes 4,096 bits and so stays in macros as in the
 # bridge. Its own tree was not known before its first run, so the port delays follow the neighbour of the
-# stream filters and gates, a unit of like size, and the outputs are repaired as there.
+# stream filters and gates, a unit of like size, and the outputs are repaired as there. That run's tree
+# reached its registers 508 to 535 ps after the edge at WC. The block is not in PNR_UNITS, which keeps its
+# parts, because that run stopped with 277 router violations.
 PNR_TOP_egress = nt_egress
 PNR_PARAMS_egress = NUM_PORTS=4 GCL_DEPTH=16 POOL_CELLS=4096 DESC_COUNT=512
 PNR_UTIL_egress = 35

@@ -78,7 +78,7 @@ The line rate, latency, preemption delay and start permit rows were measured und
 
 ## Layout
 
-The table gives the figures of `make pnr` (`make pnr-NAME` for one unit, by the names in syn/pnr/units.mk) and `make pnr-eq`. The default build has about 1.9 million cells, so it is laid out unit by unit. `make pnr` synthesizes each unit alone and has the OpenROAD flow scripts place and route it on the ASAP7 platform, timed at the slow (WC) and fast (BC) corners, from one configuration and one SDC (syn/pnr/config.mk with the unit table syn/pnr/units.mk, and syn/pnr/constraint.sdc). Each unit takes the smallest sizes its parameters allow, which are the least the bridge accepts, so that it runs in minutes to an hour on three or four cores: four ports, 1,024 streams, 256 meters, a recovery history of 2 and 16 gate list entries. The buffer also takes a pool of 4,096 cells (`POOL_CELLS` of `nt_buffer`, which the bridge leaves at 65,536), because its RAMs follow the pool and no other parameter reduces them. Arrays over 4,096 bits become tiles of the PDK's 128-by-64 register file macro (one read and one write a cycle). Synthesis turns each interface port of a unit top into flat ports named `bus.signal`, so no wrapper is needed. The report script syn/pnr/report fails a unit with negative setup or hold slack at either corner, a router DRC violation or an unrouted net, and `make pnr-eq` proves each routed netlist equal to its RTL with the equivalence checker.
+The table gives the figures of `make pnr` (`make pnr-NAME` for one unit, by the names in syn/pnr/units.mk) and `make pnr-eq`. The default build has about 1.9 million cells, so it is laid out unit by unit. `make pnr` synthesizes each unit alone and has the OpenROAD flow scripts place and route it on the ASAP7 platform, timed at the slow (WC) and fast (BC) corners, from one configuration and one SDC (syn/pnr/config.mk with the unit table syn/pnr/units.mk, and syn/pnr/constraint.sdc). Each unit takes the smallest sizes its parameters allow, which are the least the bridge accepts, so that it runs in minutes to an hour on three or four cores: four ports, 1,024 streams, 256 meters, a recovery history of 2 and 16 gate list entries. The buffer also takes a pool of 4,096 cells (`POOL_CELLS` of `nt_buffer`, which the bridge leaves at 65,536), because its RAMs follow the pool and no other parameter reduces them, and the whole egress block the same pool and 512 descriptors a port. `make test-buffer4_pool` and `make test-egress_4p_reduced` simulate these two reduced builds. Arrays over 4,096 bits become tiles of the PDK's 128-by-64 register file macro (one read and one write a cycle). Synthesis turns each interface port of a unit top into flat ports named `bus.signal`, so no wrapper is needed. The report script syn/pnr/report fails a unit with negative setup or hold slack at either corner, a router DRC violation or an unrouted net, and `make pnr-eq` proves each routed netlist equal to its RTL with the equivalence checker.
 
 | Unit | Top and sizes | Cells | Macros | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | DRC | Unrouted | Equivalence | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -108,6 +108,7 @@ The table gives the figures of `make pnr` (`make pnr-NAME` for one unit, by the 
 | Gate control list | `nt_gate_list`, 16 entries | 88,664 | 0 | 979.8 / 1,341.9 | 37.4 / 9.9 | 0 | 0 | equal | met |
 | Egress class queue | `nt_egress_queue`, 2,048 descriptors | 63,639 | 112 | 87.1 / 548.4 | 36.1 / 35.4 | 0 | 0 | equal | met |
 | Egress read counts | `nt_egress_read_count`, 32,768 cells a bank | 112,141 | 256 | 254.6 / 1,023.4 | 59.2 / 16.2 | 0 | 0 | equal | met |
+| Egress block, whole | `nt_egress`, 4 ports, 16 entries, pool of 4,096 cells, 512 descriptors | 727,077 after global routing | 172 | not extracted | not extracted | 277 | not counted | equal | router stopped with 277 violations |
 
 The register file macros are placed by syn/pnr/macros.tcl, which the flow sources as its macro placement script, with the halo kept at 2 µm. The macros stand in columns spread evenly over the core, each with its pin edge facing west, and every column sits at the east end of its slot, so the open core west of a column is a routing channel that only that column's pins reach. The channel is sized from the 210 pins of the edge and the 48 nm pitch of M5, plus the halo on both sides (14.1 µm). The script takes a row fewer when the slots come out too short for the macros with both halos, and stops the run when the core can't hold the columns. The pin edge is kept 0.080 µm past a multiple of 0.144 µm, where no M5 track runs through the pins. With the flow's own macro placer, which packs the macros 2 µm apart with pin edges facing each other, the VLAN table ended with 1,929 and 3,068 router DRC violations, FRER with 3,731 and stream identification with 5,375 when it was stopped, every one within 1 µm of a macro, and a hand placement in back-to-back pairs with 10 µm channels gave 4,722 on the VLAN table. The first run of the columns, without the track offset, routed the VLAN table clean, but FRER still had 4,147 after the router's third pass, 6 to 25 times as many at the columns whose pins an M5 track crossed as at the others, so that run was stopped and the offset added. Stream identification at 30 % utilization had a global route 17,069 tracks over capacity and 3,439 router faults after the third pass, almost all at the macros' pins, and was stopped. At 20 % it routed clean before the clear of every tile, but this version at 20 % ended with the global route 4,029 tracks over capacity, its tightest area at a pin edge, and 234 router faults after five passes, in which the count stopped falling, 232 of them within 1 µm of a macro at its pin edge. At 15 % (syn/pnr/units.mk) it routes clean.
 
@@ -131,11 +132,11 @@ The time base, the ingress and the register file were not laid out again, becaus
 
 The classification pipeline's own stages (ingress arbiter, forwarding decision, delay lines) are not laid out alone: the arbiter has 13,393 ports and no die of its cells' size has room for them. The register file was laid out with a hold uncertainty of 50 ps and the other units with 20 ps, the value in syn/pnr/constraint.sdc, which gives the reason; the hold slack in the table is against the value of its run. The ingress needed the smaller value: with 50 ps its hold repair reached the flow's buffer limit and left -22.4 ps at BC.
 
-The equivalence check of a routed unit (`make pnr-eq-NAME`, after `make pnr-NAME`) takes the inner stages that synthesis writes beside the netlist as hints, which let it pair the registers of the RTL with those of the netlist, and it fails when they are missing. Without them the routed ingress and stream identification got no answer, the ingress after 42 minutes with a budget of 3,000 seconds. An output or net that the RTL leaves unknown may take any value in the check when the reference's findings name it, because no netlist can match an unknown value whatever it holds (tools/README.rst). Five units have such findings. The ingress laid out alone takes the request interface at its default size of 17 channels, and at four ports it drives 9 of them, so the others are undriven there (in the bridge the interface is sized to the channels present). Every driven output of the routed ingress was also shown equal under the strict rule, by a check of a copy of the routed netlist limited to those 9 channels that is not a make target. Stream identification reads one entry past the end of its cuckoo path in a select that then discards the value (doc/known_issues.rst). The host port and the port have `unique case` statements whose unlisted values the reference leaves unknown, and copies of their checks under the strict rule, which are not make targets, proved the routed netlists of this version equal in 2 and 43 seconds. The buffer's findings are given with its layout below. With the hints, `make pnr-eq-ingress` proved the routed ingress equal in 107 seconds and `make pnr-eq-streamid` the routed stream identification of this version in 78 seconds. The ingress, time base and stream filter figures of the table are from their latest runs (22.7 minutes on two cores for the ingress), and the gate control list, whose check had no answer after 1,652 seconds without them, was proved equal in 60 seconds with them. Every unit laid out again on this version was checked with the hints. The register file's result and those of the egress parts other than the reader and the gate control list are from runs before the hints were added.
+The equivalence check of a routed unit (`make pnr-eq-NAME`, after `make pnr-NAME`) takes the inner stages that synthesis writes beside the netlist as hints, which let it pair the registers of the RTL with those of the netlist, and it fails when they are missing. Without them the routed ingress and stream identification got no answer, the ingress after 42 minutes with a budget of 3,000 seconds. An output or net that the RTL leaves unknown may take any value in the check when the reference's findings name it, because no netlist can match an unknown value whatever it holds (tools/README.rst). Seven units have such findings. The ingress laid out alone takes the request interface at its default size of 17 channels, and at four ports it drives 9 of them, so the others are undriven there (in the bridge the interface is sized to the channels present). Every driven output of the routed ingress was also shown equal under the strict rule, by a check of a copy of the routed netlist limited to those 9 channels that is not a make target. Stream identification reads one entry past the end of its cuckoo path in a select that then discards the value (doc/known_issues.rst). The host port and the port have `unique case` statements whose unlisted values the reference leaves unknown, and copies of their checks under the strict rule, which are not make targets, proved the routed netlists of this version equal in 2 and 43 seconds. The buffer's findings are given with its layout below. The stream filters and gates read the 9 entries of `no_match_drop` with a 4-bit index, and the whole egress block reads past the end of registers in its scheduler registers and gate list start engines (below). With the hints, `make pnr-eq-ingress` proved the routed ingress equal in 107 seconds and `make pnr-eq-streamid` the routed stream identification of this version in 78 seconds. The ingress, time base and stream filter figures of the table are from their latest runs (22.7 minutes on two cores for the ingress), and the gate control list, whose check had no answer after 1,652 seconds without them, was proved equal in 60 seconds with them. Every unit laid out again on this version was checked with the hints. The register file's result and those of the egress parts other than the reader and the gate control list are from runs before the hints were added.
 
 The depth of the buffer's data, link and free list RAMs follows its pool, which fewer ports only fold into fewer and deeper banks. At four ports the full pool of 65,536 cells gives the buffer 3,072 macros (248,802 cells before layout), so the layout takes a pool of 4,096 cells (`POOL_CELLS`), which leaves 192 macros and 130,685 cells before layout in this version. A unit's port delays stand for neighbours whose registers sit 100 to 200 ps down a clock tree like those of the smaller units. Beside a unit with a far deeper tree the neighbours' registers hang as deep on the chip's tree, so syn/pnr/constraint.sdc gives the port delays of such a unit against a virtual clock whose source latency is the neighbours' extra latency (`PNR_NEIGHBOUR_LATENCY` in syn/pnr/units.mk). The maximum delays take the latency too, so setup is timed against the same neighbour, and units without the setting keep the constraints of the real clock. In the buffer's first run, against the real clock, its tree had a latency of 352 to 706 ps, and its inputs, allowed to arrive 200 ps after the edge, reached registers clocked up to 855 ps after it. The hold repair stopped at the flow's limit of 54,832 buffers, and hold was missed by 529.6 ps at WC and 244.5 ps at BC on inputs and by 50.3 ps between registers. The buffer now takes 252 ps, its earliest register's latency of 352 ps less the 100 ps that the port delays already count. The hold repair then met its margin of 30 ps, and the layout met every target. In the run of the table, on this version, the repair inserted 35,633 hold buffers and the clock tree step left a latency of 338 to 506 ps (skew 168 ps). The closest hold path at WC runs from a data RAM's read data into the bank's response register, whose clock arrives 170 ps after the RAM's, and the RAM's read time of 218 ps and the read select make that up with 65.6 ps to spare. At BC it is a register of a line's pending writes that holds its own value (24.1 ps). The flow stages took 17 minutes in one `make pnr-buffer` on three cores, 11 of them in the router, which peaked at 4.7 GB. Its equivalence check, without the synthesis stages, had no answer after 57 minutes. With them `make pnr-eq-buffer` proved the routed buffer of this version equal in 94 seconds. Its reference leaves unknown the outputs of lines 9 to 16 and of banks 2 and 3, which the buffer's interfaces hold at their default sizes and the four-port buffer does not drive, and a read of a line's three-entry bank queue at the fourth value of its 2-bit pointer, which the pointer never takes after reset, by a reading of the RTL.
 
-The egress block holds 1,072 macros and 481,178 cells before layout at four ports, because its read counts follow the pool of 65,536 cells (`TOTAL_CELLS` in nt_pkg) and its queues hold 2,048 descriptors a port (`DESC_PER_PORT`), both package constants, and its gate lists and readers keep most of its registers. It is therefore laid out by its parts (`EGRESS_PARTS` in syn/pnr/units.mk, `make pnr-egress_NAME`): one unit for each of the 13 modules that `nt_egress` instantiates, at the parameters of the four-port block. The host's scheduler and editor, the express readers and the editors and R-TAG stages of ports 1 to 3 differ from the laid-out forms only by a constant and are not laid out apart. The logic of `nt_egress` itself (7,300 cells and 92 registers by a synthesis with the 13 parts as black boxes: the start permits, class eligibility, idle counters, the count selection of each bank and the bus assembly) is not laid out, and no path from one part to another is timed, each part being timed against the SDC's port delays alone. Every part met its targets in its first run. The read counts (256 macros) and the class queue (112 macros) left 7,075 and 7,582 router violations after the router's first pass and none at the end, and took 25 and 30 minutes on two cores, the other parts 2 to 13 minutes on one core. The read count RAM uses 4 of the 64 bits of each macro, so 512 of the block's macros are a sixteenth full. Their clock trees reach 707 and 608 ps, and their inputs meet hold against the real clock's port delays.
+At its full sizes the egress block holds 1,072 macros and 481,178 cells before layout at four ports, because its read counts follow the pool of 65,536 cells (`TOTAL_CELLS` in nt_pkg) and its queues hold 2,048 descriptors a port (`DESC_PER_PORT`), and its gate lists and readers keep most of its registers. `nt_egress` takes the pool and the descriptors a port as parameters (`POOL_CELLS`, `DESC_COUNT`), which the bridge leaves at the package constants, and `make pnr-egress` lays out the whole four-port block with 16 gate list entries, the buffer's pool of 4,096 cells and 512 descriptors a port, the least count at which each queue RAM passes 4,096 bits and so stays in macros as in the bridge. Synthesis gives 458,546 cells (109,255 registers) and 172 macros, and its estimate misses the clock by 292 ps on a path from the input `time_in.jump` into a gate list's restart engine, which the input delay of 850 ps starts late (doc/known_issues.rst, Egress block layout). The layout, at 35% utilization, takes the port delays against the neighbour of the stream filters and gates (436 ps), a unit of like size, and the same second hold repair of the outputs. Its clock tree had a latency of 508 to 535 ps at WC when built, the hold repair added 106,499 buffers and the repair of the outputs 21,799 more at 3,058 outputs, and after global routing the block had 727,077 cells, a hold slack of 30.0 ps and a setup slack of -61.1 ps at WC, on a path within channel 2 from the reader's frame entry into the editor's data register, and -31.8 ps on an editor's output `tx.data`. The detailed router of the first run was stopped by the machine's lack of memory at 2,285 violations, and the flow was resumed from the run's own global route with the same settings. The router then stopped after five rounds with 277 violations, because their count no longer fell, 201 of them in the channel west of one macro column near the die's bottom edge, where it found more nets than tracks. The final extraction refused the layout for its shorts, so the run gives no routed timing and no unrouted net count. The flow stages took 45 minutes on three cores up to the stopped router, and 14 minutes from the resumed route to the refused extraction. The run placed its macro columns before their pin edges were moved into the supply stripe pairs, and none of its columns lay within 0.4 µm east of a pair. `make pnr-eq-egress` proved the routed netlist of that run, written before the extraction, equal to its RTL in 247 seconds, with the reads past the end of `credit` in the scheduler registers and of the remainder engine's operands in `nt_gate_start` taken as free, which synthesis flags there. Since the whole block does not yet route clean, `make pnr` lays the egress block out by its parts as before (`EGRESS_PARTS` in syn/pnr/units.mk, `make pnr-egress_NAME`): one unit for each of the 13 modules that the block instantiates, at the parameters of the four-port block. The host's scheduler and editor, the express readers and the editors and R-TAG stages of ports 1 to 3 differ from the laid-out forms only by a constant and are not laid out apart. The logic of `nt_egress` itself (7,300 cells and 92 registers by a synthesis with the 13 parts as black boxes: the start permits, class eligibility, idle counters, the count selection of each bank and the bus assembly) is not laid out with them, and they time no path from one part to another, each part being timed against the SDC's port delays alone. Every part met its targets in its first run. The read counts (256 macros) and the class queue (112 macros) left 7,075 and 7,582 router violations after the router's first pass and none at the end, and took 25 and 30 minutes on two cores, the other parts 2 to 13 minutes on one core. The read count RAM uses 4 of the 64 bits of each macro, so 512 of the block's macros are a sixteenth full. Their clock trees reach 707 and 608 ps, and their inputs meet hold against the real clock's port delays.
 
 `make netlist-test` runs the synthesized transparent clock stage (`nt_tc_patch`) in its unit test in place of the RTL, with the kit's cell models, and it passes. `make netlist-xstart` synthesizes the four-port build (about 1.18 million cells) and starts it in the four-state simulator with every register and memory unknown: after 16 cycles of reset every control output (stream valid and ready, the transmit control lanes, the management port's ready, valid and response, and the interrupt) is known in each of the 2,000 cycles checked. The whole default build was not simulated as a netlist.
 
