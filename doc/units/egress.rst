@@ -427,7 +427,7 @@ The testbench also measures, per scenario, the fill of the deferred count FIFOs,
    * - reset
      - reset in mid-traffic, the clear runs again, then traffic passes
 
-``make test-egress_4p_reduced`` runs the fill, random and reset scenarios on the build that the layout takes: four ports, 16 gate list entries, a pool of 4,096 cells (``POOL_CELLS``, so 2,048 read counts a bank) and 512 descriptors a port (``DESC_COUNT``). The behavioural buffer then hands out only the cells of the reduced pool, and the fill scenario fills a queue to its 512 descriptors. ``+scenario`` takes a list of scenarios separated by commas.
+``make test-egress_4p_reduced`` runs the fill, random and reset scenarios on the build that the layout takes: four ports, 16 gate list entries, a pool of 4,096 cells (``POOL_CELLS``, so 2,048 read counts a bank) and 512 descriptors a port (``DESC_COUNT``). The behavioural buffer then hands out only the cells of the reduced pool, and the fill scenario fills a queue to its 512 descriptors. ``+scenario`` takes a list of scenarios separated by commas, and a name that is not a scenario stops the test.
 
 Results of ``make test-egress`` and ``make test-egress_4p`` at seed 1, and of the strip and third-cell tests named in the table, under the default simulator and under Verilator (``SIM=verilator``). Where the two differ, both figures are given. No run allows a stripped frame a cycle more. At seed 2 under the default simulator ``make test-egress``, ``make test-egress_4p``, ``make test-egress_strip`` and ``make test-egress_third`` pass with no frame late, and the strip scenario granted a first read of a next frame with a rank of 3. At seed 2 under Verilator ``make test-egress``, ``make test-egress_4p``, ``make test-egress_third_4p`` and ``make test-egress_strip_4p`` pass with no frame late and every such rank 5 or more. Seeds other than 1, 2 and 21 (``make test-egress_seed21``, which passes under both simulators) have not been run on this design.
 

@@ -1555,6 +1555,15 @@ module tb_nt_egress;
     return 1'b0;
   endfunction
 
+  function automatic bit known_scenario(string name);
+    string known[] = '{"all", "latency", "fill", "worst", "busy", "random", "full", "line", "strip",
+                       "stack", "link", "aligned", "pop", "third", "boundary", "popgap", "reset"};
+    foreach (known[i]) begin
+      if (known[i] == name) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic void split_names(string text, ref string names[$]);
     int start = 0;
     names.delete();
@@ -1595,6 +1604,9 @@ module tb_nt_egress;
       scenario = "all";
     end
     split_names(scenario, scenario_names);
+    foreach (scenario_names[i]) begin
+      if (!known_scenario(scenario_names[i])) $fatal(1, "unknown scenario %s", scenario_names[i]);
+    end
     trace = $test$plusargs("trace");
     check_gap = 1'b1;
     repeat (4) @(negedge clk);
