@@ -12,6 +12,8 @@ Targets not met
 
    * - Target
      - State
+   * - Clock at the slow corner (``make synth``)
+     - The layout estimate of the default build misses 2,560 ps by 272 ps, on paths from an egress channel's deferred count FIFO into a bank's read count RAM (Clock margin at the slow corner, below).
    * - Layout of every unit (``make pnr``)
      - ``make pnr`` lays out each unit alone at reduced sizes, and the egress block by its 13 parts (README, section Layout). Every unit and part but one routes clean and meets setup and hold at both corners. The statistics (``nt_stats``, four ports, 256 meters, 179 macros) of this version leave 162 router violations at 30% utilization, 161 of them at the macros' pin edges, and 3,962 at 25%, where setup and hold are also missed at WC (README, section Layout). Before the clear of every tile they routed clean at 30%. No layout figure of the whole bridge is claimed; ``make synth`` gives the synthesis figure of the default build. ``make formal`` proves the properties listed in the test plan, not the whole design.
 
@@ -26,7 +28,7 @@ Weaknesses
    * - Output hold repair of the stream filters and gates
      - The stream filters and gates meet hold at BC on their outputs only with a second hold repair of the outputs against a neighbour 100 ps later than the port delays' (70.2 ps of slack), because the hold repair works on estimates of the clock tree and the routed tree comes out faster. Without it the best of four runs missed by 29.0 ps. The margin of 100 ps was chosen from the 53 ps after the tree in a run stopped in the router and the -29.0 ps of an earlier routed run with the same settings, a drop of 82 ps, and no smaller margin was tried. The whole egress block's layout takes the same repair (entry Egress block layout).
    * - Clock margin at the slow corner
-     - ``make synth`` on this version estimates the layout of the default build at 2,495 ps against 2,560 ps (2,173,228 cells, 456,466 registers), so the clock is met with 65 ps to spare. Synthesis aims at 96% of the period (tools/README.rst), and the slacks here are against the period. Six paths keep less than 100 ps: a gate list's admin window, from ``window_fresh`` through the window select into the scheduler's register read (42.9 ps), kept so that the window is never behind its index (egress unit document); the start engine's remainder, ``bit_index`` into ``ns_rem`` (65.0 ps); the deferred count FIFO's ``head_bank`` (88.5 ps); the read count's ``clear_done`` output (93.7 ps); a gate list's ``entry_close_step`` (94.4 ps); and the queue's ``pop_desc_index`` (96.3 ps). Every other listed path keeps at least 102.8 ps. The estimate of the whole design moves between runs of nearly the same design. On this version before its last four changes (the time base's set with an adjustment, the recovery registers' address bits, the stream table size check and the reader's discard rule) it gave 2,633 ps, missed on a path from ``m_axis_tready`` through the host channel's editor into its deferred count FIFO, and with those changes but the reader's 2,585 ps, missed on the shaper credit. An output register with a skid entry in the host port, which took ``m_axis_tready`` off that path, made synthesis report the clock out of reach (4,932 ps, with a high-fanout net of the stream filter left unbuffered), so it was taken back and the path from ``m_axis_tready`` stays as it was. Earlier versions, aimed at the whole period, gave 2,572 to 2,662 ps with a different latest path each time. Units flattened into the top (the stream filters and gates, the recovery functions and the meters) show only when they hold one of the listed paths, so in this run every path of theirs keeps at least 102.8 ps. ``step_ns_next`` into the gate lists stays combinational (entry below), and its paths keep at least 94.4 ps.
+     - ``make synth`` on the design with the egress block split by destination and channel and the egress reader's read-ahead behind a frame of up to four cells, before the block's pool and descriptor parameters, estimates the layout of the default build at 2,832 ps against 2,560 ps (2,200,880 cells, 456,707 registers), so the clock is missed by 272 ps. Synthesis aims at 96% of the period (tools/README.rst), and the slacks here are against the period. The latest path runs from ``read_ptr`` of channel 14's deferred count FIFO into the read enable of a count RAM tile of bank 3, and the four latest paths that the estimate lists for the top all take that way (-271.6 to -269.6 ps). Ten listed paths outside them keep less than 100 ps: the read count's ``read_valid`` into its RAM's read enable (13.4 ps), the deferred count FIFO's ``head_bank`` (50.4 ps), ``entries`` (83.6 ps) and ``head_copies`` (89.7 ps), a gate list's admin window from ``window_fresh`` into the scheduler's register read (56.5 ps), kept so that the window is never behind its index (egress unit document), the read count's ``clear_done`` output (65.9 ps), a gate list's ``restart_cycle_close_step`` (72.1 ps), ``swap_cycle_close_step`` (88.5 ps) and ``entry_close_step`` (97.5 ps), the shaper's ``credit`` (89.9 ps), and a preemptable transmit MAC's ``on_line`` into ``gmii_txd`` (99.6 ps). Every other listed path keeps at least 100.9 ps. Units flattened into the top (the stream filters and gates, the recovery functions and the meters) show only when they hold one of the top's listed paths, which are all in the egress block, so their paths are known only to keep at least -269.6 ps. On the design before the reader's read-ahead (with the split) the estimate was 2,664 ps, missed by 104 ps on paths from one egress channel's reader into another's, and before the clears of every tile, the floored admission limits, the host port's held first word, the gate lists' close of a pending swap, the egress block's ``clear_done`` and the split it was 2,495 ps. Earlier versions gave 2,572 to 2,662 ps with a different latest path each time. The synthesis of the whole design takes more than 11 GB of memory, and runs beside other jobs were stopped at the machine's memory limit before these finished.
    * - Coverage measure
      - ``make coverage`` reports from CI's own runs, in which only the top-level tests run under Verilator, so the unit tests add no coverage data. It reached 98.6% of the RTL's lines (6,569 of 6,664) and 97.0% of its branches (2,654 of 2,737) over the 76 top-level tests, against 90% of each, and hit all 60 cover points (``.ci/run`` under ``taskset -c 0,1``, on this version before the last changes of the egress block). The earlier count over every unit and top-level test (99.7% and 99.4%, on the release before this one) left 16 arms untaken, so about 67 of the 83 arms that CI's runs leave untaken are taken only by unit tests. A branch is every arm of an if, an else-if chain, a case and a conditional operator, counted once for its place in the source. Seven arms begin with a ``return``, which Verilator 5.052 never counts, so they stay missed whatever the tests do (``reduce_step``, ``charged`` and ``family_rows``). The test plan lists the untaken arms by file.
    * - Unknown values accepted by the layout equivalence check
@@ -34,11 +36,11 @@ Weaknesses
    * - Port delays of units with a deep clock tree
      - The buffer's port delays are given against a virtual clock with a source latency of 252 ps (syn/pnr/units.mk), taken from its own tree at the slow corner, because a neighbour on the chip's tree is taken to reach its registers no sooner than the buffer does. No neighbour has been laid out beside it and the chip's tree is not built, so the value is not confirmed. One value serves both corners, while the tree at BC is about half as deep, so the BC hold check of the inputs (195.3 ps of slack in the layout of this version) is timed against a later neighbour than a BC one would be. Scaled like the tree, the slack would be about 69 ps, by reasoning, not by a run. The register file macro has timing at one corner only, so the BC hold of RAM read paths assumes the macro is no faster at BC.
    * - Egress block layout
-     - ``make pnr`` lays out the 13 modules of the egress block, each alone (README, section Layout), because the layout of the whole block (``make pnr-egress``, four ports with a pool of 4,096 cells and 512 descriptors a port) has not routed clean. Its one run, resumed from its own global route after the machine ran out of memory in the router, stopped with 277 router violations, 201 of them in the channel west of one macro column near the die's bottom edge, and the extraction refused the layout, so it gives no routed timing. After global routing it missed setup at WC by 61.1 ps on a path within channel 2 from the reader's frame entry into the editor's data register, a path between two parts that their own layouts do not time, and by 31.8 ps on an editor's output against the port delay of 850 ps. ``make pnr-eq-egress`` proved its routed netlist equal to the RTL in 247 seconds, with the reads past the end that the entry Unknown values accepted by the layout equivalence check names taken as free. The part runs time each part against the SDC's port delays alone. The tightest part boundary there is the bank read arbiter's combinational path from a request key to a grant, 17.2 ps of setup slack at WC against an input and an output delay of 850 ps each. The read counts and the class queue have clock trees of up to 707 and 608 ps, and their inputs meet hold against the real clock's minimum delay of 200 ps, which the buffer's run showed to be optimistic beside so deep a tree. The host's scheduler and editor, the express readers and the editors and R-TAG stages of ports 1 to 3 are forms of the laid-out modules that differ by a constant and are not laid out. A synthesis of the whole ``nt_egress`` alone misses the clock on a path from an input of the time interface into a gate list's restart engine, which the port's input delay of 850 ps starts late: by 311 ps from ``time_in.step_ns`` at the full sizes (481,178 cells) and by 292 ps from ``time_in.jump`` at the layout's sizes (458,546 cells). In the bridge these inputs come from the time base's registers (``step_ns_next`` through the adder of the entry below), and ``make synth`` meets the clock on them. The reduced pool and descriptor count are built only by that layout and by ``make test-egress_4p_reduced``, which runs the fill, random and reset scenarios of the testbench.
+     - ``make pnr`` lays out the 13 modules of the egress block, each alone (README, section Layout), because the layout of the whole block (``make pnr-egress``, four ports with a pool of 4,096 cells and 512 descriptors a port) has not routed clean. Its one run, resumed from its own global route after the machine ran out of memory in the router, stopped with 277 router violations, 201 of them in the channel west of one macro column near the die's bottom edge, and the extraction refused the layout, so it gives no routed timing. After global routing it missed setup at WC by 61.1 ps on a path within channel 2 from the reader's frame entry into the editor's data register, a path between two parts that their own layouts do not time, and by 31.8 ps on an editor's output against the port delay of 850 ps. ``make pnr-eq-egress`` proved its routed netlist equal to the RTL in 247 seconds, with the reads past the end that the entry Unknown values accepted by the layout equivalence check names taken as free. The part runs time each part against the SDC's port delays alone. The tightest part boundary there is the bank read arbiter's combinational path from a request key to a grant, 17.2 ps of setup slack at WC against an input and an output delay of 850 ps each. The read counts and the class queue have clock trees of up to 707 and 608 ps, and their inputs meet hold against the real clock's minimum delay of 200 ps, which the buffer's run showed to be optimistic beside so deep a tree. The host's scheduler and editor, the express readers and the editors and R-TAG stages of ports 1 to 3 are forms of the laid-out modules that differ by a constant and are not laid out. A synthesis of the whole ``nt_egress`` alone misses the clock on a path from an input of the time interface into a gate list's restart engine, which the port's input delay of 850 ps starts late: by 311 ps from ``time_in.step_ns`` at the full sizes (481,178 cells) and by 292 ps from ``time_in.jump`` at the layout's sizes (458,546 cells). In the bridge these inputs come from the time base's registers (``step_ns_next`` through the adder of the entry below), and in ``make synth`` the latest listed path from ``step_ns_next``, into a gate list's ``entry_close_step``, keeps 97.5 ps. The reduced pool and descriptor count are built only by that layout and by ``make test-egress_4p_reduced``, which runs the fill, random and reset scenarios of the testbench.
    * - Read count RAM use
      - The read counts of a bank are 4 bits wide and sit in tiles of the 64-bit register file macro, one count a row, so at four ports 512 of the egress block's 1,072 macros hold a sixteenth of their capacity. Sixteen counts a row would need a write of one count within a row.
    * - Step of the next cycle into the gate lists
-     - ``step_ns_next`` of the time interface is formed without a register, from the increment registers and the fraction, because a new increment is used from the third cycle after its write (interface reference, section Time) and the step of the next cycle already uses it in the cycle the increment register shows it. Each gate list register that subtracts it forms its sum and the sum less 512 without it, so the step meets a 9-bit subtract and a select. In ``make synth`` its latest path, into a swap's cycle close, keeps 132.2 ps.
+     - ``step_ns_next`` of the time interface is formed without a register, from the increment registers and the fraction, because a new increment is used from the third cycle after its write (interface reference, section Time) and the step of the next cycle already uses it in the cycle the increment register shows it. Each gate list register that subtracts it forms its sum and the sum less 512 without it, so the step meets a 9-bit subtract and a select. In ``make synth`` its latest listed path, into an entry's close step (``entry_close_step``), keeps 97.5 ps.
    * - Fast corner timing of exclusive-or cells
      - When the router reads the platform's fast-corner Liberty file of simple cells, it warns that the A-to-Y timing group of the XNOR2 and XOR2 cells has no match in the cell it links and passes it by. How paths through that pin are timed at the BC corner was not checked, so the BC hold slack of the layout table may leave them out.
    * - Clears after reset
@@ -58,7 +60,7 @@ Weaknesses
    * - Learning of frames dropped by the meter or frame elimination
      - The learn is committed in cycle 10, behind the filter and gate verdict but before the meter's (cycle 12), so a frame that the meter or frame elimination drops still learns its source address.
    * - Stream filter and gate timing
-     - Cycle 9 holds an 8-to-1 select of a 443-bit gate record, five 80-bit time compares side by side and the record merge, and the gate engine's E2 four time additions side by side ahead of the record shift, so neither has two compares or adds in series. The stream gate search orders its two times a cycle before it forms their difference, splits the seconds differences in two halves and forms its result in two cycles (115 cycles a search), and the engine's E1 time compares are split in two and joined in E2. In ``make synth`` the search is built apart and its latest path is not among the latest of the module lists, and the rest of the unit is flattened into the top, whose listed paths are all in the egress block, so every path of the unit keeps at least 102.8 ps (Clock margin at the slow corner). Synthesized alone at the default sizes (1,024 meters, 64 list entries) before the search was changed, ``nt_filter_gate`` reached 1,561 ps by the layout estimate, its latest path running from the row select of an admin list's RAM in the gate command block to the table response. Cycle 3 of the MAC table holds a select among nine pending sets. The unit is laid out at 256 meters and 16 list entries, not at the default size (README, section Layout).
+     - Cycle 9 holds an 8-to-1 select of a 443-bit gate record, five 80-bit time compares side by side and the record merge, and the gate engine's E2 four time additions side by side ahead of the record shift, so neither has two compares or adds in series. The stream gate search orders its two times a cycle before it forms their difference, splits the seconds differences in two halves and forms its result in two cycles (115 cycles a search), and the engine's E1 time compares are split in two and joined in E2. In the last ``make synth`` no module of the unit is among those built apart, and the unit is flattened into the top, whose listed paths are all in the egress block, so its paths are known only to keep at least -269.6 ps (Clock margin at the slow corner). Synthesized alone at the default sizes (1,024 meters, 64 list entries) before the search was changed, ``nt_filter_gate`` reached 1,561 ps by the layout estimate, its latest path running from the row select of an admin list's RAM in the gate command block to the table response. Cycle 3 of the MAC table holds a select among nine pending sets. The unit is laid out at 256 meters and 16 list entries, not at the default size (README, section Layout).
    * - Stream gate margins
      - The exactness of every gate change rests on entries of at least 32 cycles, a look-back of 45 cycles and a refresh every 32 cycles. The margins are argued in the unit document for cycle increments up to 2.6 ns and checked by assertion in the unit test, not proved.
    * - Stream gate list storage
@@ -100,7 +102,7 @@ Weaknesses
    * - MAC merge link model scope
      - The protocol model leaves out hold and release, link fault, reset, disabling and restarting verification, and the whole frames sent while verification runs. These are covered only by the directed and random cases of ``make test-mac_mm``. Its run time (103 seconds on a loaded machine) brings ``make model`` close to its five-minute limit.
    * - MAC merge resume and timing
-     - A continuation starts when the stream has its next beat, and the egress reader must then keep up as at a frame start, or the frame underruns. The unit testbench's sources never stall, so only the top-level tests exercise this. In ``make synth`` the port is built apart. Its latest paths are the receive MACs' outputs to the ingress channels (105.8 ps express, 109.8 ps preemptable), the egress stream's data through the transparent clock stage into a transmit MAC's slot register (112.8 ps preemptable, 125.6 ps express) and, among its register paths, the preemptable receive MAC's end position into its ``eop`` (143.3 ps). A synthesis of the port alone at the slow corner (the synthesis script pointed at ``nt_port`` in a scratch run, not a make target), before this version's timing changes, estimated 1,252 ps.
+     - A continuation starts when the stream has its next beat, and the egress reader must then keep up as at a frame start, or the frame underruns. The unit testbench's sources never stall, so only the top-level tests exercise this. In ``make synth`` the port is built apart. Its latest listed paths are the egress stream's data through the transparent clock stage into a transmit MAC's slot register (109.1 ps express, 114.7 ps preemptable), the read response of the MAC merge registers (110.0 ps) and, among its register paths, the preemptable receive MAC's end position into its beat count (130.3 ps). A synthesis of the port alone at the slow corner (the synthesis script pointed at ``nt_port`` in a scratch run, not a make target), before this version's timing changes, estimated 1,252 ps.
    * - MAC merge unit testbench
      - The line model, the model transmitter and the delimiter table in the testbench were written by the designer of the sublayer, from the standard and the interface reference, not by a separate verifier. The preemption delay bound is measured, not asserted. The coverage of the MAC unit tests is in the coverage entry above.
    * - Egress frame return
@@ -114,7 +116,7 @@ Weaknesses
    * - Scheduler testbench
      - Its MAC models never preempt, and it checks strict priority among eligible classes only through the bound checker's assertion that a popped class is eligible. Its reference schedule, including the replacement and swap after a time change with a swap pending and the admin entries read back, was written by the unit's designer from the interface reference.
    * - Start of a stripped frame
-     - A frame whose R-TAG is stripped leaves the transmit stage one cycle later than other frames. The egress unit test measured a worst enqueue-to-sop time of 9 cycles against its limit of 10 (``make test-egress``); the top-level latency test was not run with the stage. The stage's byte selection lies on the path from the editor's output register to the MAC. In ``make synth`` the port's part of that path, from the egress stream into a transmit MAC's slot register, keeps 112.8 ps, and no path of the stage is among the listed paths of the top, so every path of it keeps at least 102.8 ps (Clock margin at the slow corner).
+     - A frame whose R-TAG is stripped leaves the transmit stage one cycle later than other frames. The egress unit test measured a worst enqueue-to-sop time of 9 cycles against its limit of 10 (``make test-egress``); the top-level latency test was not run with the stage. The stage's byte selection lies on the path from the editor's output register to the MAC. In ``make synth`` the port's part of that path, from the egress stream into a transmit MAC's slot register, keeps 109.1 ps. The stage is flattened into the top, whose listed paths are all in the egress block's count reads, so its own paths are known only to keep at least -269.6 ps (Clock margin at the slow corner).
    * - Reset timeout bound
      - The bound of the interface reference (10,554 cycles in the eight-port build after the period ends, 2,076 with four ports, plus 10 or 2 cycles a command of tables 7 and 8) is counted from the receive arrival rule and the ingress pick bound, which rest on the arguments and proofs of the ingress unit. ``nt_frer_scan_check`` asserts it for every scan in the top-level tests, none of which loads the pipeline near the rule's limit. ``make test-frer`` drives nine frames in every ten slots, the rule's long-run limit, and measured the last of 64 resets 8,274 cycles after the first frame against 10,842; the bursts of up to 161 picks that the rule allows are not driven by any test.
    * - Latent steps after a decision on the same state
@@ -126,9 +128,9 @@ Weaknesses
    * - Recovery pipeline model bound
      - The Murphi model of the recovery pipeline explores runs of four operations with any idle cycles between them, so it is a bounded search, not a proof. With the timer a scan visit takes from the decision before it, four operations take 1,354,679 states and 54 seconds; five operations took 265 seconds on two cores without an error before that rule was added, and have not been run since.
    * - Recovery decision loop timing
-     - The cycle 12 loop holds a state select, a history bit test and shift, and a 20-bit saturating add, and stays in one cycle. A synthesis of ``nt_frer`` alone at history 32, on the design before a scan visit took the timer of the decision before it, reached 898 ps with its latest path in the cycle 11 preparation (``s11`` into ``s12_test_due``), not in the loop. A synthesis of ``nt_frer_recovery`` alone (history 32, RAMs as macros, ports given 1,000 ps of the period) estimated 1,299 ps, set by its ports. In ``make synth`` the unit is flattened into the top, whose listed paths are all in the egress block, so every path of the loop keeps at least 102.8 ps, and the run names none of its own.
+     - The cycle 12 loop holds a state select, a history bit test and shift, and a 20-bit saturating add, and stays in one cycle. A synthesis of ``nt_frer`` alone at history 32, on the design before a scan visit took the timer of the decision before it, reached 898 ps with its latest path in the cycle 11 preparation (``s11`` into ``s12_test_due``), not in the loop. A synthesis of ``nt_frer_recovery`` alone (history 32, RAMs as macros, ports given 1,000 ps of the period) estimated 1,299 ps, set by its ports. In ``make synth`` the unit is flattened into the top, whose listed paths are all in the egress block, so the paths of the loop are known only to keep at least -269.6 ps, and the run names none of its own.
    * - Meter timing
-     - The meter and one counter family met the clock in a synthesis of the unit alone with the RAM as a black box, whose output time was assumed, and by the synthesis estimate of the layout. In ``make synth`` the counter families are built apart and keep at least 105.0 ps (a copied row into the register file), while the meter is flattened into the top, whose listed paths are in the egress block, so its paths keep at least 102.8 ps and none is named. The meter unit, laid out alone with 256 meters, keeps 947.9 ps of setup slack at the slow corner (README, section Layout). The statistics unit, which holds the counter families, kept 265.4 ps at the slow corner in its last clean layout with four ports and 256 meters, before the clear of every tile, and the layout of this version, which the router leaves with faults, keeps 482.3 ps by the global route's estimate of its wires.
+     - The meter and one counter family met the clock in a synthesis of the unit alone with the RAM as a black box, whose output time was assumed, and by the synthesis estimate of the layout. In ``make synth`` the counter families are built apart and keep at least 105.6 ps (``s4_data`` into the ``snap_data`` output), while the meter is flattened into the top, whose listed paths are in the egress block, so its paths are known only to keep at least -269.6 ps and none is named. The meter unit, laid out alone with 256 meters, keeps 947.9 ps of setup slack at the slow corner (README, section Layout). The statistics unit, which holds the counter families, kept 265.4 ps at the slow corner in its last clean layout with four ports and 256 meters, before the clear of every tile, and the layout of this version, which the router leaves with faults, keeps 482.3 ps by the global route's estimate of its wires.
    * - Meter refresh bound
      - The refill is exact only while every meter is rewritten within 2^20 cycles. Idle positions refresh the meters in turn, which meets the bound with a large margin at the pipeline's load limit, but the margin is argued, not asserted.
    * - Meter and family RAM ports
@@ -176,7 +178,7 @@ Weaknesses
    * - R-TAG behind three received tags
      - The transmit stage looks behind a third tag only when the VLAN editor pushed one, as the parser finds an R-TAG behind at most two tags. A frame received with three tags and an R-TAG is sent with no R-TAG action, as the parser's flag says, and an R-TAG inserted in a frame received with three tags goes between its second and third tag.
    * - One-step transparent clock timing
-     - The residence is summed over two cycles, as one carry-save row of the two counts and the offset followed by two 24-bit halves. In ``make synth`` no register path of the stage is among the port's four latest, the fourth of which keeps 153.1 ps, and the stage lies on the port's path from the egress stream's data into a transmit MAC's slot register (112.8 ps preemptable, 125.6 ps express). A port synthesized alone, before this version's changes, reached 1,129 ps.
+     - The residence is summed over two cycles, as one carry-save row of the two counts and the offset followed by two 24-bit halves. In ``make synth`` no register path of the stage is among the port's four latest, the fourth of which keeps 153.1 ps, and the stage lies on the port's path from the egress stream's data into a transmit MAC's slot register (109.1 ps express, 114.7 ps preemptable). A port synthesized alone, before this version's changes, reached 1,129 ps.
    * - Transparent clock tests take the egress start from the line
      - The scoreboard applies the correction for the start character it saw, so the tests check the residence given the start, and the start itself only by the scheduling rules every test applies.
    * - Run time of the bank admission test

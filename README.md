@@ -66,13 +66,13 @@ Every target of the requirements is met in this release. The clock is met by the
 | Wait of a cell for its bank write slot, push to write | a stated bound (16 cycles, 12 in the four-port build) | proved for every line under the receive arrival rules; longest measured 16 and 12 cycles | `make formal`, `make test-buffer`, `make test-buffer4` |
 | Long frames after short frames held by their first bank, all eight ports (design review R6) | no frame lost for lack of a cell | 824 of 920 long frames admitted and 96 refused by the bank limit as the model predicts, none counted in `DROP_NO_BUFFER` | `make test-top_bank_admission` |
 | Reassembly drops right after express frames on every port, host at full rate | every request picked within the stated bound (26 cycles) | longest pick wait 15 cycles, at most two requests in a channel queue | `make test-top_reassembly_drops` |
-| Clock at the slow corner, default build, layout estimate of synthesis aimed at 96% of the period | 2,560 ps (390.625 MHz) | 2,495 ps, met with 65 ps to spare; six paths keep less than 100 ps, the least 42.9 ps (listed in doc/known_issues.rst, Clock margin at the slow corner); run on the design before its last five changes, which were not synthesized | `make synth` |
+| Clock at the slow corner, default build, layout estimate of synthesis aimed at 96% of the period | 2,560 ps (390.625 MHz) | 2,832 ps, missed by 272 ps, on a path from an egress channel's deferred count FIFO into the read enable of a bank's read count RAM; ten other listed paths keep less than 100 ps, the least 13.4 ps (doc/known_issues.rst, Clock margin at the slow corner); run before the egress block's pool and descriptor parameters, which were not synthesized | `make synth` |
 | Line and branch coverage, from CI's own runs (the top-level tests, under Verilator) | at least 90% of the RTL's lines and of its branches | 98.6% of lines (6,569 of 6,664) and 97.0% of branches (2,654 of 2,737) over 76 tests | `make coverage` |
 | Cover points of the test plan | every point hit | 60 of 60 hit by CI's runs | `make coverage` |
 | Invariants: every cell freed exactly once, frames of a class in order, a sequence number passed at most once within the recovery history, no bucket above its burst | proved at small sizes, each also asserted in every simulation | 21 proof jobs pass, every one unbounded (induction or property-directed reachability); assumptions and what is not proved in doc/known_issues.rst | `make formal` |
 | Mutant table, 70 deliberate test bugs drawn by script | each killed, proved equivalent or waived, at most two waived | 67 killed, 1 proved equivalent, 2 waived | `make mutants` |
 
-The synthesis figure was made on the design before five later changes, which were not synthesized: the clears after reset write one row of every RAM tile at once (one more term in each tile's write enable, from a register), the buffer's admission limits are floored at zero (a compare and a select ahead of each limit register), the host port keeps a first word that passes its length limit with its start and timestamp (129 more registers), a gate list applies the close of a pending swap also before its first swap (a select of an existing close in place of a constant) and the egress block's `clear_done` also waits for the admin gate lists' clears (an AND of registers on that output), and the egress reader forms its test of a response landing in a ring slot once. Every unit outside the egress block whose RTL changed was laid out again on this version, and each meets every target but the statistics, which leave 162 router violations at their macros' pin edges (section Layout). The reader was laid out after its change and meets every target. The changes in the other egress parts were judged from the RTL alone.
+The synthesis figure is from the design with every change above, the egress block split by destination and channel, and the egress reader's read-ahead behind a frame of up to four cells. The egress block's pool and descriptor parameters (`POOL_CELLS` and `DESC_COUNT`, which default to the sizes before), which came after it, were not synthesized. Every unit outside the egress block whose RTL changed was laid out again on this version, and each meets every target but the statistics, which leave 162 router violations at their macros' pin edges (section Layout). The reader was laid out after its change and meets every target. The changes in the other egress parts were judged from the RTL alone.
 
 The line rate, latency, preemption delay and start permit rows were measured under the default simulator on this version, in which the egress reader reads the frame behind a frame of up to four cells ahead of that frame's start and the read counts take the deferred counts by turns, by `top_line_rate`, `top_line_rate_rtag`, `top_min_line_rate_rtag`, `top_latency`, `top_express_busy_banks`, `top_mm_preempt_delay` and `top_sched_permit`. Only the random-mix line rate moved, from 1,114 gaps averaging 11.98 bytes, and `top_sched_s3` passed on the same version. The maximum build's burst, measured by `top_max_regression` on the same version, moved from 291 gaps.
 
