@@ -66,7 +66,7 @@ Every target of the requirements is met in this release. The clock is met by the
 | Wait of a cell for its bank write slot, push to write | a stated bound (16 cycles, 12 in the four-port build) | proved for every line under the receive arrival rules; longest measured 16 and 12 cycles | `make formal`, `make test-buffer`, `make test-buffer4` |
 | Long frames after short frames held by their first bank, all eight ports (design review R6) | no frame lost for lack of a cell | 824 of 920 long frames admitted and 96 refused by the bank limit as the model predicts, none counted in `DROP_NO_BUFFER` | `make test-top_bank_admission` |
 | Reassembly drops right after express frames on every port, host at full rate | every request picked within the stated bound (26 cycles) | longest pick wait 15 cycles, at most two requests in a channel queue | `make test-top_reassembly_drops` |
-| Clock at the slow corner, default build, layout estimate of synthesis aimed at 96% of the period | 2,560 ps (390.625 MHz) | 2,832 ps, missed by 272 ps, on a path from an egress channel's deferred count FIFO into the read enable of a bank's read count RAM; ten other listed paths keep less than 100 ps, the least 13.4 ps (doc/known_issues.rst, Clock margin at the slow corner); run before the egress block's pool and descriptor parameters, which were not synthesized | `make synth` |
+| Clock at the slow corner, default build, layout estimate of synthesis aimed at 96% of the period | 2,560 ps (390.625 MHz) | 2,832 ps, missed by 272 ps, on a path from an egress channel's deferred count FIFO into the read enable of a bank's read count RAM; eleven other listed paths keep less than 100 ps, the least 13.4 ps (doc/known_issues.rst, Clock margin at the slow corner); run before the egress block's pool and descriptor parameters, which were not synthesized | `make synth` |
 | Line and branch coverage, from CI's own runs (the top-level tests, under Verilator) | at least 90% of the RTL's lines and of its branches | 98.6% of lines (6,569 of 6,664) and 97.0% of branches (2,654 of 2,737) over 76 tests | `make coverage` |
 | Cover points of the test plan | every point hit | 60 of 60 hit by CI's runs | `make coverage` |
 | Invariants: every cell freed exactly once, frames of a class in order, a sequence number passed at most once within the recovery history, no bucket above its burst | proved at small sizes, each also asserted in every simulation | 21 proof jobs pass, every one unbounded (induction or property-directed reachability); assumptions and what is not proved in doc/known_issues.rst | `make formal` |
