@@ -162,9 +162,12 @@ module nt_egress_bind;
   ) defer_arb_check (
       .clk   (clk),
       .rst_n (rst_n),
-      .slot  (slot),
-      .asking(asking),
-      .grant (grant)
+      .slot       (slot),
+      .asking     (asking),
+      .grant      (grant),
+      .head_cell  (head_cell),
+      .count_valid(count_valid),
+      .count_cell (count_cell)
   );
 
   bind nt_egress_defer nt_egress_defer_check #(

@@ -1,13 +1,32 @@
-module nt_egress_defer_arb_check #(
+module nt_egress_defer_arb_check
+  import nt_pkg::*;
+#(
     parameter int NUM_READERS = 17,
     localparam int WAIT_W = $clog2(NUM_READERS + 1)
 ) (
     input logic                   clk,
     input logic                   rst_n,
     input logic                   slot,
-    input logic [NUM_READERS-1:0] asking,
-    input logic [NUM_READERS-1:0] grant
+    input logic  [NUM_READERS-1:0] asking,
+    input logic  [NUM_READERS-1:0] grant,
+    input cell_t [NUM_READERS-1:0] head_cell,
+    input logic                    count_valid,
+    input cell_t                   count_cell
 );
+
+  cell_t granted_cell;
+
+  always_comb begin
+    granted_cell = '0;
+    for (int r = 0; r < NUM_READERS; r++) begin
+      if (grant[r]) granted_cell = head_cell[r];
+    end
+  end
+
+  count_is_granted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      count_valid == (grant != '0) && (!count_valid || count_cell == granted_cell))
+  else $error("deferred count at the root differs from the granted channel's");
 
   one_count_a_slot :
   assert property (@(posedge clk) disable iff (!rst_n)

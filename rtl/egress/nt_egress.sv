@@ -364,6 +364,9 @@ module nt_egress
     logic                    held_read;
     logic                    defer_slot;
     logic [NUM_CHANNELS-1:0] defer_asking;
+    logic                    defer_count_valid;
+    cell_t                   defer_count_cell;
+    logic [             3:0] defer_count_copies;
     logic                    hold_discard;
     logic                    count_valid;
     cell_t                   count_cell;
@@ -409,7 +412,12 @@ module nt_egress
         .rst_n       (rst_n),
         .slot        (defer_slot),
         .asking      (defer_asking),
+        .head_cell   (defer_cell),
+        .head_copies (defer_copies),
         .grant       (defer_grant[b]),
+        .count_valid (defer_count_valid),
+        .count_cell  (defer_count_cell),
+        .count_copies(defer_count_copies),
         .hold_discard(hold_discard)
     );
 
@@ -418,13 +426,11 @@ module nt_egress
       count_cell = bank_cell[b];
       count_copies = bank_copies;
       count_served = counting_served;
-      for (int r = 0; r < NUM_CHANNELS; r++) begin
-        if (defer_grant[b][r]) begin
-          count_valid = 1'b1;
-          count_cell = defer_cell[r];
-          count_copies = defer_copies[r];
-          count_served = READ_COUNT_W'(1);
-        end
+      if (defer_count_valid) begin
+        count_valid = 1'b1;
+        count_cell = defer_count_cell;
+        count_copies = defer_count_copies;
+        count_served = READ_COUNT_W'(1);
       end
     end
 

@@ -1,4 +1,6 @@
-module nt_egress_defer_arb #(
+module nt_egress_defer_arb
+  import nt_pkg::*;
+#(
     parameter int NUM_READERS = 17,
     localparam int INDEX_W = $clog2(NUM_READERS),
     localparam int LEVELS = $clog2(NUM_READERS),
@@ -7,9 +9,14 @@ module nt_egress_defer_arb #(
     input  logic                   clk,
     input  logic                   rst_n,
     input  logic                   slot,
-    input  logic [NUM_READERS-1:0] asking,
-    output logic [NUM_READERS-1:0] grant,
-    output logic                   hold_discard
+    input  logic  [NUM_READERS-1:0]      asking,
+    input  cell_t [NUM_READERS-1:0]      head_cell,
+    input  logic  [NUM_READERS-1:0][3:0] head_copies,
+    output logic  [NUM_READERS-1:0]      grant,
+    output logic                         count_valid,
+    output cell_t                        count_cell,
+    output logic  [            3:0]      count_copies,
+    output logic                         hold_discard
 );
 
   // channels by turns: those after the one served last come first, the lower first
@@ -33,20 +40,27 @@ module nt_egress_defer_arb #(
     end
   end
 
-  // tree over {asking, after the last}, carrying the channel index
-  logic               node_valid[2*LEAVES-1];
-  logic               node_after[2*LEAVES-1];
-  logic [INDEX_W-1:0] node_index[2*LEAVES-1];
+  // Tree over {asking, after the last}, carrying the channel index, its cell and its copies, so
+  // the count RAM's read takes the winner from the root with no select behind the tree.
+  logic               node_valid [2*LEAVES-1];
+  logic               node_after [2*LEAVES-1];
+  logic [INDEX_W-1:0] node_index [2*LEAVES-1];
+  cell_t              node_cell  [2*LEAVES-1];
+  logic [        3:0] node_copies[2*LEAVES-1];
 
   for (genvar leaf = 0; leaf < LEAVES; leaf++) begin : g_leaf
     if (leaf < NUM_READERS) begin : g_used
       assign node_valid[LEAVES-1+leaf] = asking[leaf];
       assign node_after[LEAVES-1+leaf] = after_last[leaf];
       assign node_index[LEAVES-1+leaf] = INDEX_W'(leaf);
+      assign node_cell[LEAVES-1+leaf] = head_cell[leaf];
+      assign node_copies[LEAVES-1+leaf] = head_copies[leaf];
     end else begin : g_pad
       assign node_valid[LEAVES-1+leaf] = 1'b0;
       assign node_after[LEAVES-1+leaf] = 1'b0;
       assign node_index[LEAVES-1+leaf] = '0;
+      assign node_cell[LEAVES-1+leaf] = '0;
+      assign node_copies[LEAVES-1+leaf] = '0;
     end
   end
 
@@ -57,7 +71,13 @@ module nt_egress_defer_arb #(
     assign node_valid[node] = node_valid[2*node+1] || node_valid[2*node+2];
     assign node_after[node] = take_right ? node_after[2*node+2] : node_after[2*node+1];
     assign node_index[node] = take_right ? node_index[2*node+2] : node_index[2*node+1];
+    assign node_cell[node] = take_right ? node_cell[2*node+2] : node_cell[2*node+1];
+    assign node_copies[node] = take_right ? node_copies[2*node+2] : node_copies[2*node+1];
   end
+
+  assign count_valid = slot && node_valid[0];
+  assign count_cell = node_cell[0];
+  assign count_copies = node_copies[0];
 
   always_comb begin
     for (int r = 0; r < NUM_READERS; r++) begin
