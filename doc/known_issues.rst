@@ -13,9 +13,9 @@ Targets not met
    * - Target
      - State
    * - Clock at the slow corner (``make synth``)
-     - The layout estimate of the default build misses 2,560 ps by 272 ps, on paths from an egress channel's deferred count FIFO into a bank's read count RAM (Clock margin at the slow corner, below).
+     - The layout estimate of the default build is 2,831 ps against 2,560 ps, missed by 271 ps, on paths from an egress reader's frame entry through its bank's read arbitration into other channels' readers (Clock margin at the slow corner, below). The paths came with the read ahead behind a frame of up to four cells and are not mended in this version.
    * - Layout of every unit (``make pnr``)
-     - ``make pnr`` lays out each unit alone at reduced sizes, and the egress block by its 13 parts (README, section Layout). Every unit and part but one routes clean and meets setup and hold at both corners. The statistics (``nt_stats``, four ports, 256 meters, 179 macros) of this version leave 162 router violations at 30% utilization, 161 of them at the macros' pin edges, and 3,962 at 25%, where setup and hold are also missed at WC (README, section Layout). Before the clear of every tile they routed clean at 30%. No layout figure of the whole bridge is claimed; ``make synth`` gives the synthesis figure of the default build. ``make formal`` proves the properties listed in the test plan, not the whole design.
+     - ``make pnr`` lays out each unit alone at reduced sizes, and the egress block by its 13 parts (README, section Layout). Every unit and part but the statistics routes clean and meets setup and hold at both corners. The statistics (``nt_stats``, four ports, 256 meters, 179 macros) of this version leave 162 router violations at 30% utilization, 161 of them at the macros' pin edges, and 3,962 at 25%, where setup and hold are also missed at WC (README, section Layout). Before the clear of every tile they routed clean at 30%. The whole four-port egress block (``make pnr-egress``) has not routed clean in its one run: the router stopped with 277 violations and missed setup at WC after global routing by 61.1 ps (entry Egress block layout). No layout figure of the whole bridge is claimed; ``make synth`` gives the synthesis figure of the default build. ``make formal`` proves the properties listed in the test plan, not the whole design.
 
 Weaknesses
 ==========
@@ -28,7 +28,7 @@ Weaknesses
    * - Output hold repair of the stream filters and gates
      - The stream filters and gates meet hold at BC on their outputs only with a second hold repair of the outputs against a neighbour 100 ps later than the port delays' (70.2 ps of slack), because the hold repair works on estimates of the clock tree and the routed tree comes out faster. Without it the best of four runs missed by 29.0 ps. The margin of 100 ps was chosen from the 53 ps after the tree in a run stopped in the router and the -29.0 ps of an earlier routed run with the same settings, a drop of 82 ps, and no smaller margin was tried. The whole egress block's layout takes the same repair (entry Egress block layout).
    * - Clock margin at the slow corner
-     - ``make synth`` on the design with the egress block split by destination and channel and the egress reader's read-ahead behind a frame of up to four cells, before the block's pool and descriptor parameters, estimates the layout of the default build at 2,832 ps against 2,560 ps (2,200,880 cells, 456,707 registers), so the clock is missed by 272 ps. Synthesis aims at 96% of the period (tools/README.rst), and the slacks here are against the period. The latest path runs from ``read_ptr`` of channel 14's deferred count FIFO into the read enable of a count RAM tile of bank 3, and the four latest paths that the estimate lists for the top all take that way (-271.6 to -269.6 ps). Eleven listed paths outside them keep less than 100 ps: the read count's ``read_valid`` into its RAM's read enable (13.4 ps), the deferred count FIFO's ``head_bank`` (50.4 ps), ``entries`` (83.6 ps) and ``head_copies`` (89.7 ps), a gate list's admin window from ``window_fresh`` into the scheduler's register read (56.5 ps), kept so that the window is never behind its index (egress unit document), the read count's ``clear_done`` output (65.9 ps), a gate list's ``restart_cycle_close_step`` (72.1 ps), ``swap_cycle_close_step`` (88.5 ps) and ``entry_close_step`` (97.5 ps), the shaper's ``credit`` (89.9 ps), and a preemptable transmit MAC's ``on_line`` into ``gmii_txd`` (99.6 ps). Every other listed path keeps at least 100.9 ps. Units flattened into the top (the stream filters and gates, the recovery functions and the meters) show only when they hold one of the top's listed paths, which are all in the egress block, so their paths are known only to keep at least -269.6 ps. On the design before the reader's read-ahead (with the split) the estimate was 2,664 ps, missed by 104 ps on paths from one egress channel's reader into another's, and before the clears of every tile, the floored admission limits, the host port's held first word, the gate lists' close of a pending swap, the egress block's ``clear_done`` and the split it was 2,495 ps. Earlier versions gave 2,572 to 2,662 ps with a different latest path each time. The synthesis of the whole design takes more than 11 GB of memory, and runs beside other jobs were stopped at the machine's memory limit before these finished.
+     - ``make synth`` on this version estimates the layout of the default build at 2,831 ps against 2,560 ps (2,196,948 cells, 456,707 registers), so the clock is missed by 271 ps. Synthesis aims at 96% of the period (tools/README.rst), and the slacks here are against the period. The latest paths run from ``frame_entry`` of one channel's egress reader, which holds the descriptor of a lapsed pick for the read ahead, through the urgency key of its bank requests and the bank's read arbitration into ``read_words``, ``in_flight_link`` and ``in_flight_stale`` of other channels' readers (-222.7 ps in the summary, -325.1 to -296.8 ps for the four latest paths of the estimate). Six listed paths outside the readers keep less than 100 ps: a gate list's admin window from ``window_fresh`` into the scheduler's register read (54.6 ps), kept so that the window is never behind its index (egress unit document), a gate list's ``restart_cycle_close_step`` (62.4 ps), ``swap_cycle_close_step`` (79.5 ps) and ``entry_close_step`` (95.3 ps), the shaper's ``credit`` (89.9 ps) and the read count's ``clear_done`` output (94.3 ps). Every other listed path keeps at least 100.9 ps. The run before, without the deferred count arbiter's tree carrying the cell, missed by 272 ps on a path from a deferred count FIFO's ``read_ptr`` into a read count RAM's read enable (-271.6 ps), which now keeps at least 108.5 ps. Units flattened into the top (the stream filters and gates, the recovery functions and the meters) show only when they hold one of the top's listed paths, so their paths are known only to keep at least the top's worst slack. On the design before the reader's read ahead (with the split) the estimate was 2,664 ps, missed by 104 ps on paths from one channel's reader into another's, and before the clears of every tile, the floored admission limits, the host port's held first word, the gate lists' close of a pending swap, the egress block's ``clear_done`` and the split it was 2,495 ps. The synthesis of the whole design takes more than 11 GB of memory.
    * - Coverage measure
      - ``make coverage`` reports from CI's own runs, in which only the top-level tests run under Verilator, so the unit tests add no coverage data. It reached 98.6% of the RTL's lines (6,569 of 6,664) and 97.0% of its branches (2,654 of 2,737) over the 76 top-level tests, against 90% of each, and hit all 60 cover points (``.ci/run`` under ``taskset -c 0,1``, on this version before the last changes of the egress block). The earlier count over every unit and top-level test (99.7% and 99.4%, on the release before this one) left 16 arms untaken, so about 67 of the 83 arms that CI's runs leave untaken are taken only by unit tests. A branch is every arm of an if, an else-if chain, a case and a conditional operator, counted once for its place in the source. Seven arms begin with a ``return``, which Verilator 5.052 never counts, so they stay missed whatever the tests do (``reduce_step``, ``charged`` and ``family_rows``). The test plan lists the untaken arms by file.
    * - Unknown values accepted by the layout equivalence check

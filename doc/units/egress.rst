@@ -4,7 +4,7 @@ Egress block
 
 The egress block (``nt_egress``) holds the transmit queues of every destination, picks the next frame of each transmit MAC by strict priority among the eligible classes, reads the frame's cells from the shared buffer, applies the VLAN edit and drives the transmit streams. It frees every cell once its last copy has read it and returns each copy's cells to admission as a credit. Destinations are the network ports and the host (port 8). A network port has two readers, one for its express MAC (channel ``2p``) and one for its preemptable MAC (channel ``2p + 1``), and the host has one (channel ``2 * NUM_PORTS``).
 
-``nt_egress`` holds the scheduler and remark registers, the line idle counters and the bank read arbitration with its read counts. Each destination is an ``nt_egress_dest`` and each channel an ``nt_egress_channel``. A destination and each of its channels are joined by an ``nt_egress_channel_if``, which carries the frames handed to the reader, the picks, starts and returns, the channel's held classes and taken beats, and the gate states for the start permit. The host's one channel fills both the express and the preemptable place of its destination. Each network port's gate list and shaper reach the scheduler registers through an ``nt_egress_gate_if``. Every channel drives its transmit stream through an ``nt_stream_if`` and keeps flat ports toward the bank read arbitration.
+``nt_egress`` holds the scheduler and remark registers, the line idle counters and the bank read arbitration with its read counts. Each destination is an ``nt_egress_dest`` and each channel an ``nt_egress_channel``. A destination and each of its channels are joined by an ``nt_egress_channel_if``, which carries the frames handed to the reader, the picks, starts and returns, the channel's held classes and taken beats, and the gate states for the start permit. The host's one channel fills both the express and the preemptable place of its destination. Each network port's gate list and shaper reach the scheduler registers through an ``nt_egress_gate_if``. Every channel drives its transmit stream through an ``nt_stream_if`` and keeps flat ports toward the bank read arbitration. The split into these modules changed no behaviour. The glue of the block (``nt_egress`` with ``nt_egress_dest`` and ``nt_egress_channel``, the other eleven modules and the register file macro as black boxes) was proved equal by the equivalence checker both ways against the block before the split, the RTL of each against the other's netlist at four ports and 16 list entries, and the eleven modules were unchanged in their sources. The whole four-port block against its previous netlist got no answer (one run stopped after 1,794 s, the other out of its 10 GB memory budget after 4,370 s).
 
 .. list-table::
    :header-rows: 1

@@ -33,7 +33,7 @@ doc/known_issues.rst lists every known weakness.
 
 Release 1.0 holds every feature above in RTL, each with its unit tests and with top-level tests against the reference model, in the default build (eight ports), the minimum build (four ports) and the maximum build. The CI command of section Build and test checks the release on every run: lint and synthesis lint of the three builds, 46 unit tests under the default simulator and 76 top-level tests under Verilator with line, branch and cover point coverage, each test run once, 21 proof jobs of the invariants and the bounds, and 70 mutant rows. The same tests under the other simulator (`make regress`), synthesis (`make synth`), the layout of each unit (`make pnr`, `make pnr-eq`), the netlist checks (`make netlist-test`, `make netlist-xstart`), the protocol models (`make model`) and the equivalence proofs of surviving mutants (`make mutant-proofs`) run outside CI, because they take hours or need the layout flow, and their last figures are in the sections below.
 
-Every target of the requirements is met in this release. The clock is met by the synthesis estimate with less than 100 ps to spare on six paths, in a synthesis of the design before its last five changes (section Measured results). The other entries of that list are limits of the design or of its verification, each with its reason.
+Three targets are not met in this version, and doc/known_issues.rst gives each with its best figure: the clock at the slow corner by the synthesis estimate (2,831 ps against 2,560 ps, on paths of the egress readers' read ahead), the layout of the statistics (162 router violations) and the layout of the whole egress block (277 router violations in its one run). The other entries of that list are limits of the design or of its verification, each with its reason.
 
 ## Measured results
 
@@ -66,7 +66,7 @@ Every target of the requirements is met in this release. The clock is met by the
 | Wait of a cell for its bank write slot, push to write | a stated bound (16 cycles, 12 in the four-port build) | proved for every line under the receive arrival rules; longest measured 16 and 12 cycles | `make formal`, `make test-buffer`, `make test-buffer4` |
 | Long frames after short frames held by their first bank, all eight ports (design review R6) | no frame lost for lack of a cell | 824 of 920 long frames admitted and 96 refused by the bank limit as the model predicts, none counted in `DROP_NO_BUFFER` | `make test-top_bank_admission` |
 | Reassembly drops right after express frames on every port, host at full rate | every request picked within the stated bound (26 cycles) | longest pick wait 15 cycles, at most two requests in a channel queue | `make test-top_reassembly_drops` |
-| Clock at the slow corner, default build, layout estimate of synthesis aimed at 96% of the period | 2,560 ps (390.625 MHz) | 2,832 ps, missed by 272 ps, on a path from an egress channel's deferred count FIFO into the read enable of a bank's read count RAM; eleven other listed paths keep less than 100 ps, the least 13.4 ps (doc/known_issues.rst, Clock margin at the slow corner); run before the egress block's pool and descriptor parameters, which were not synthesized | `make synth` |
+| Clock at the slow corner, default build, layout estimate of synthesis aimed at 96% of the period | 2,560 ps (390.625 MHz) | 2,831 ps, missed by 271 ps, on paths from an egress reader's frame entry through its bank's read arbitration into other channels' readers; six other listed paths keep less than 100 ps, the least 54.6 ps (doc/known_issues.rst, Clock margin at the slow corner) | `make synth` |
 | Line and branch coverage, from CI's own runs (the top-level tests, under Verilator) | at least 90% of the RTL's lines and of its branches | 98.6% of lines (6,569 of 6,664) and 97.0% of branches (2,654 of 2,737) over 76 tests | `make coverage` |
 | Cover points of the test plan | every point hit | 60 of 60 hit by CI's runs | `make coverage` |
 | Invariants: every cell freed exactly once, frames of a class in order, a sequence number passed at most once within the recovery history, no bucket above its burst | proved at small sizes, each also asserted in every simulation | 21 proof jobs pass, every one unbounded (induction or property-directed reachability); assumptions and what is not proved in doc/known_issues.rst | `make formal` |
