@@ -30,7 +30,7 @@ Weaknesses
    * - Clock margin at the slow corner
      - ``make synth`` on this version estimates the layout of the default build at 2,831 ps against 2,560 ps (2,196,948 cells, 456,707 registers), so the clock is missed by 271 ps. Synthesis aims at 96% of the period (tools/README.rst), and the slacks here are against the period. The latest paths run from ``frame_entry`` of one channel's egress reader, which holds the descriptor of a lapsed pick for the read ahead, through the urgency key of its bank requests and the bank's read arbitration into ``read_words``, ``in_flight_link`` and ``in_flight_stale`` of other channels' readers (-222.7 ps in the summary, -325.1 to -296.8 ps for the four latest paths of the estimate). Six listed paths outside the readers keep less than 100 ps: a gate list's admin window from ``window_fresh`` into the scheduler's register read (54.6 ps), kept so that the window is never behind its index (egress unit document), a gate list's ``restart_cycle_close_step`` (62.4 ps), ``swap_cycle_close_step`` (79.5 ps) and ``entry_close_step`` (95.3 ps), the shaper's ``credit`` (89.9 ps) and the read count's ``clear_done`` output (94.3 ps). Every other listed path keeps at least 100.9 ps. The run before, without the deferred count arbiter's tree carrying the cell, missed by 272 ps on a path from a deferred count FIFO's ``read_ptr`` into a read count RAM's read enable (-271.6 ps), which now keeps at least 108.5 ps. Units flattened into the top (the stream filters and gates, the recovery functions and the meters) show only when they hold one of the top's listed paths, so their paths are known only to keep at least the top's worst slack. On the design before the reader's read ahead (with the split) the estimate was 2,664 ps, missed by 104 ps on paths from one channel's reader into another's, and before the clears of every tile, the floored admission limits, the host port's held first word, the gate lists' close of a pending swap, the egress block's ``clear_done`` and the split it was 2,495 ps. The synthesis of the whole design takes more than 11 GB of memory.
    * - Coverage measure
-     - ``make coverage`` reports from CI's own runs, in which only the top-level tests run under Verilator, so the unit tests add no coverage data. It reached 98.6% of the RTL's lines (6,569 of 6,664) and 97.0% of its branches (2,654 of 2,737) over the 76 top-level tests, against 90% of each, and hit all 60 cover points (``.ci/run`` under ``taskset -c 0,1``, on this version before the last changes of the egress block). The earlier count over every unit and top-level test (99.7% and 99.4%, on the release before this one) left 16 arms untaken, so about 67 of the 83 arms that CI's runs leave untaken are taken only by unit tests. A branch is every arm of an if, an else-if chain, a case and a conditional operator, counted once for its place in the source. Seven arms begin with a ``return``, which Verilator 5.052 never counts, so they stay missed whatever the tests do (``reduce_step``, ``charged`` and ``family_rows``). The test plan lists the untaken arms by file.
+     - ``make coverage`` reports from CI's own runs, in which only the top-level tests run under Verilator, so the unit tests add no coverage data. It reached 98.5% of the RTL's lines (6,611 of 6,710) and 96.9% of its branches (2,678 of 2,764) over the 76 top-level tests, against 90% of each, and hit all 60 cover points (the second ``.ci/run`` under ``taskset -c 0,1`` of the README, section Build and test). The first, before the last changes of the egress block, reached 98.6% and 97.0% (test plan, section Coverage). The earlier count over every unit and top-level test (99.7% and 99.4%, on the release before this one) left 16 arms untaken, so about 67 of the 83 arms that the first of CI's runs left untaken are taken only by unit tests. A branch is every arm of an if, an else-if chain, a case and a conditional operator, counted once for its place in the source. Seven arms begin with a ``return``, which Verilator 5.052 never counts, so they stay missed whatever the tests do (``reduce_step``, ``charged`` and ``family_rows``). The test plan lists the untaken arms by file.
    * - Unknown values accepted by the layout equivalence check
      - The equivalence check of a routed unit lets an output or net that the reference's findings name as unknown take any value. In ``make pnr-eq-ingress`` these are the request outputs of channels 9 to 16, which the ingress laid out alone leaves undriven because the request interface takes its default size of 17 channels at four ports. A check of a copy of the routed netlist limited to the 9 driven channels showed every driven output equal under the strict rule, and that check is not a make target. In ``make pnr-eq-streamid`` it is the read one entry past the end of the cuckoo path in ``nt_stream_id_path`` (``move_dest``), whose value the select on the last index discards in every state the path reaches, by a reading of the RTL, not by a proof. Under the strict rule the check of the routed stream identification had no answer at a budget of 900 seconds, also for the layout of this version. The host port and the port have ``unique case`` statements whose unlisted values the reference leaves unknown, so ``make pnr-eq-host`` and ``make pnr-eq-port`` take the same rule. Copies of those two checks under the strict rule, which are not make targets, proved the routed netlists of this version equal. In ``make pnr-eq-buffer`` the unknowns are the outputs of lines 9 to 16 and of banks 2 and 3, which the four-port buffer laid out alone leaves undriven because its interfaces take their default sizes, and the read of a line's three-entry bank queue at the fourth value of its pointer, which the pointer never takes after reset, by a reading of the RTL. No strict check of the buffer was run. In ``make pnr-eq-filter`` it is the read of the 9-entry ``no_match_drop`` by a 4-bit index, by a register read address in ``nt_filter_gate`` and by a frame's port in ``nt_stream_filter``, which synthesis flags as able to pass the end. Only mapped register addresses and ports 0 to 8 reach it, by a reading of the RTL, not by a proof, and the routed filter was not checked under the strict rule. In ``make pnr-eq-egress`` it is the reads that synthesis flags as able to pass the end of ``credit`` in ``nt_sched_regs`` and of the operands of ``nt_gate_start``'s bit-serial steps, which were not checked further.
    * - Port delays of units with a deep clock tree

@@ -67,7 +67,7 @@ Three targets are not met in this version, and doc/known_issues.rst gives each w
 | Long frames after short frames held by their first bank, all eight ports (design review R6) | no frame lost for lack of a cell | 824 of 920 long frames admitted and 96 refused by the bank limit as the model predicts, none counted in `DROP_NO_BUFFER` | `make test-top_bank_admission` |
 | Reassembly drops right after express frames on every port, host at full rate | every request picked within the stated bound (26 cycles) | longest pick wait 15 cycles, at most two requests in a channel queue | `make test-top_reassembly_drops` |
 | Clock at the slow corner, default build, layout estimate of synthesis aimed at 96% of the period | 2,560 ps (390.625 MHz) | 2,831 ps, missed by 271 ps, on paths from an egress reader's frame entry through its bank's read arbitration into other channels' readers; six other listed paths keep less than 100 ps, the least 54.6 ps (doc/known_issues.rst, Clock margin at the slow corner) | `make synth` |
-| Line and branch coverage, from CI's own runs (the top-level tests, under Verilator) | at least 90% of the RTL's lines and of its branches | 98.6% of lines (6,569 of 6,664) and 97.0% of branches (2,654 of 2,737) over 76 tests | `make coverage` |
+| Line and branch coverage, from CI's own runs (the top-level tests, under Verilator) | at least 90% of the RTL's lines and of its branches | 98.5% of lines (6,611 of 6,710) and 96.9% of branches (2,678 of 2,764) over 76 tests, in the second two-core run of section Build and test | `make coverage` |
 | Cover points of the test plan | every point hit | 60 of 60 hit by CI's runs | `make coverage` |
 | Invariants: every cell freed exactly once, frames of a class in order, a sequence number passed at most once within the recovery history, no bucket above its burst | proved at small sizes, each also asserted in every simulation | 21 proof jobs pass, every one unbounded (induction or property-directed reachability); assumptions and what is not proved in doc/known_issues.rst | `make formal` |
 | Mutant table, 70 deliberate test bugs drawn by script | each killed, proved equivalent or waived, at most two waived | 67 killed, 1 proved equivalent, 2 waived | `make mutants` |
@@ -166,7 +166,7 @@ Every test runs once in CI, with its assertions on, under the simulator that is 
 
 Every step runs its jobs in parallel on all cores, the longest first. When `test` is asked together with `formal`, the proof jobs join the test step's pool right after its longest runs, so that the long runs of every step overlap, and with `coverage` that step only reports. The three Verilator builds of the design compile one at a time, each with every core. Unit tests of one design and testbench share a build: a test that names another in `NAME_BUILD` runs that test's executable with its own plusargs (`NAME_ARGS`) and seed, and keeps its own log, and a lock lets one test compile the build while the others wait. The mutant step runs each row's unit test under the default simulator and takes its result on clean RTL from the test step when that ran on the same sources. Every result line of the pool gives the wall and processor time of its run, which `build/test/NAME.status` (`build/coverage/test/NAME.status` for a run under coverage) also holds.
 
-The CI must end within 120 minutes on a two-core machine. One clean-clone run of `.ci/run` with an empty HOME under `taskset -c 0,1`, on this version before the last changes of the egress block and its tests, took 38.4 minutes, while the other six cores ran layouts and simulations. It reported 219 passes and 3 known failures (`egress_third`, `egress_third_4p`, `egress_strip`, since taken off the list). Its processor time by part:
+The CI must end within 120 minutes on a two-core machine. One clean-clone run of `.ci/run` with an empty HOME under `taskset -c 0,1`, on this version before the last changes of the egress block and its tests, took 38.4 minutes, while the other six cores ran layouts and simulations. It reported 219 passes and 3 known failures (`egress_third`, `egress_third_4p`, `egress_strip`, since taken off the list). A second such run, on this version with the read ahead behind short frames, the reduced egress and buffer tests and the pool and descriptor parameters, but before the deferred count arbiter's tree carried the cell and before the egress testbench refused unknown scenario names, took 42.6 minutes and 4,785 s of processor time, beside the same kind of load, and reported 224 passes and no failure. The first run's processor time by part:
 
 | Part | Processor time |
 | --- | --- |
@@ -180,7 +180,10 @@ The CI must end within 120 minutes on a two-core machine. One clean-clone run of
 
 | Command | Two cores (`taskset -c 0,1`) | Eight cores |
 | --- | --- | --- |
-| `.ci/run` | 2,306 s (38.4 min), measured | not measured on an idle machine for this version (aim: 30 minutes) |
+| `.ci/run`, first run | 2,306 s (38.4 min), measured | not measured on an idle machine (aim: 30 minutes) |
+| `.ci/run`, second run | 2,554 s (42.6 min), measured | not measured on an idle machine (aim: 30 minutes) |
+
+`make regress` ran whole on the version of that two-core run, with four jobs on a shared machine: 113 of its 116 runs passed in 5,082 s of processor time, `egress_strip` and `egress_third` failed under Verilator as their list entries said, and `egress_third_4p` failed under Verilator, which its entry named for the default simulator alone. The three have passed under both simulators since the read ahead behind short frames and left the list. On the egress block of this version, `make regress` ran the egress, scheduler and buffer unit tests under Verilator (16 tests, each passing, and `egress` and `egress_4p` again after the deferred count arbiter's last change), and 24 top-level tests of the egress block ran under the default simulator on the read ahead before the pool and descriptor parameters and that change (`top_latency`, `top_line_rate`, `top_line_rate_rtag`, `top_min_line_rate_rtag`, `top_express_busy_banks`, `top_mm_preempt_delay`, `top_sched_permit`, `top_sched_s3`, `top_min_regression`, `top_max_regression`, `top_priority`, `top_sched_priority`, `top_link_fault`, `top_egress_reset`, `top_sched_hold`, `top_sched_gates`, `top_sched_cbs`, `top_sched_r1`, `top_min_egress_regression`, `top_max_egress_regression`, `top_reset_multicast`, `top_sched_gate_frame_end`, `top_mm_link`, `top_forwarding`), each passing. The other top-level tests have not run under the default simulator on this egress block.
 
 Before each test ran once, the command ran every test under both simulators and took 20,378 s of processor time on a loaded machine (5,820 s on an idle one), so two cores needed at least 170 minutes on the loaded machine. The default simulator's top-level runs were the largest part, at about four times the processor time of the same runs under Verilator, followed by the Verilator unit builds with coverage.
 
