@@ -36,7 +36,7 @@ Weaknesses
    * - Port delays of units with a deep clock tree
      - The buffer's port delays are given against a virtual clock with a source latency of 252 ps (syn/pnr/units.mk), taken from its own tree at the slow corner, because a neighbour on the chip's tree is taken to reach its registers no sooner than the buffer does. No neighbour has been laid out beside it and the chip's tree is not built, so the value is not confirmed. One value serves both corners, while the tree at BC is about half as deep, so the BC hold check of the inputs (195.3 ps of slack in the layout of this version) is timed against a later neighbour than a BC one would be. Scaled like the tree, the slack would be about 69 ps, by reasoning, not by a run. The register file macro has timing at one corner only, so the BC hold of RAM read paths assumes the macro is no faster at BC.
    * - Egress block layout
-     - ``make pnr`` lays out the 13 modules of the egress block, each alone (README, section Layout), because the layout of the whole block (``make pnr-egress``, four ports with a pool of 4,096 cells and 512 descriptors a port) has not routed clean. Its one run, resumed from its own global route after the machine ran out of memory in the router, stopped with 277 router violations, 201 of them in the channel west of one macro column near the die's bottom edge, and the extraction refused the layout, so it gives no routed timing. After global routing it missed setup at WC by 61.1 ps on a path within channel 2 from the reader's frame entry into the editor's data register, a path between two parts that their own layouts do not time, and by 31.8 ps on an editor's output against the port delay of 850 ps. ``make pnr-eq-egress`` proved its routed netlist equal to the RTL in 247 seconds, with the reads past the end that the entry Unknown values accepted by the layout equivalence check names taken as free. The part runs time each part against the SDC's port delays alone. The tightest part boundary there is the bank read arbiter's combinational path from a request key to a grant, 17.2 ps of setup slack at WC against an input and an output delay of 850 ps each. The read counts and the class queue have clock trees of up to 707 and 608 ps, and their inputs meet hold against the real clock's minimum delay of 200 ps, which the buffer's run showed to be optimistic beside so deep a tree. The host's scheduler and editor, the express readers and the editors and R-TAG stages of ports 1 to 3 are forms of the laid-out modules that differ by a constant and are not laid out. A synthesis of the whole ``nt_egress`` alone misses the clock on a path from an input of the time interface into a gate list's restart engine, which the port's input delay of 850 ps starts late: by 311 ps from ``time_in.step_ns`` at the full sizes (481,178 cells) and by 292 ps from ``time_in.jump`` at the layout's sizes (458,546 cells). In the bridge these inputs come from the time base's registers (``step_ns_next`` through the adder of the entry below), and in ``make synth`` the latest listed path from ``step_ns_next``, into a gate list's ``entry_close_step``, keeps 97.5 ps. The reduced pool and descriptor count are built only by that layout and by ``make test-egress_4p_reduced``, which runs the fill, random and reset scenarios of the testbench.
+     - ``make pnr`` lays out the 13 modules that the egress block instantiated before its split, each alone (README, section Layout), because the layout of the whole block (``make pnr-egress``, four ports with a pool of 4,096 cells and 512 descriptors a port) has not routed clean. Its one run, resumed from its own global route after the machine ran out of memory in the router, stopped with 277 router violations, 201 of them in the channel west of one macro column near the die's bottom edge, and the extraction refused the layout, so it gives no routed timing. After global routing it missed setup at WC by 61.1 ps on a path within channel 2 from the reader's frame entry into the editor's data register, a path between two parts that their own layouts do not time, and by 31.8 ps on an editor's output against the port delay of 850 ps. ``make pnr-eq-egress`` proved its routed netlist equal to the RTL in 247 seconds, with the reads past the end that the entry Unknown values accepted by the layout equivalence check names taken as free. The part runs time each part against the SDC's port delays alone. The tightest part boundary there is the bank read arbiter's combinational path from a request key to a grant, 17.2 ps of setup slack at WC against an input and an output delay of 850 ps each. The read counts and the class queue have clock trees of up to 707 and 608 ps, and their inputs meet hold against the real clock's minimum delay of 200 ps, which the buffer's run showed to be optimistic beside so deep a tree. The host's scheduler and editor, the express readers and the editors and R-TAG stages of ports 1 to 3 are forms of the laid-out modules that differ by a constant and are not laid out. A synthesis of the whole ``nt_egress`` alone misses the clock on a path from an input of the time interface into a gate list's restart engine, which the port's input delay of 850 ps starts late: by 311 ps from ``time_in.step_ns`` at the full sizes (481,178 cells) and by 292 ps from ``time_in.jump`` at the layout's sizes (458,546 cells). In the bridge these inputs come from the time base's registers (``step_ns_next`` through the adder of the entry below), and in ``make synth`` the latest listed path from ``step_ns_next``, into a gate list's ``entry_close_step``, keeps 97.5 ps. The reduced pool and descriptor count are built only by that layout and by ``make test-egress_4p_reduced``, which runs the fill, random and reset scenarios of the testbench.
    * - Read count RAM use
      - The read counts of a bank are 4 bits wide and sit in tiles of the 64-bit register file macro, one count a row, so at four ports 512 of the egress block's 1,072 macros hold a sixteenth of their capacity. Sixteen counts a row would need a write of one count within a row.
    * - Step of the next cycle into the gate lists

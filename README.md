@@ -136,7 +136,7 @@ The equivalence check of a routed unit (`make pnr-eq-NAME`, after `make pnr-NAME
 
 The depth of the buffer's data, link and free list RAMs follows its pool, which fewer ports only fold into fewer and deeper banks. At four ports the full pool of 65,536 cells gives the buffer 3,072 macros (248,802 cells before layout), so the layout takes a pool of 4,096 cells (`POOL_CELLS`), which leaves 192 macros and 130,685 cells before layout in this version. A unit's port delays stand for neighbours whose registers sit 100 to 200 ps down a clock tree like those of the smaller units. Beside a unit with a far deeper tree the neighbours' registers hang as deep on the chip's tree, so syn/pnr/constraint.sdc gives the port delays of such a unit against a virtual clock whose source latency is the neighbours' extra latency (`PNR_NEIGHBOUR_LATENCY` in syn/pnr/units.mk). The maximum delays take the latency too, so setup is timed against the same neighbour, and units without the setting keep the constraints of the real clock. In the buffer's first run, against the real clock, its tree had a latency of 352 to 706 ps, and its inputs, allowed to arrive 200 ps after the edge, reached registers clocked up to 855 ps after it. The hold repair stopped at the flow's limit of 54,832 buffers, and hold was missed by 529.6 ps at WC and 244.5 ps at BC on inputs and by 50.3 ps between registers. The buffer now takes 252 ps, its earliest register's latency of 352 ps less the 100 ps that the port delays already count. The hold repair then met its margin of 30 ps, and the layout met every target. In the run of the table, on this version, the repair inserted 35,633 hold buffers and the clock tree step left a latency of 338 to 506 ps (skew 168 ps). The closest hold path at WC runs from a data RAM's read data into the bank's response register, whose clock arrives 170 ps after the RAM's, and the RAM's read time of 218 ps and the read select make that up with 65.6 ps to spare. At BC it is a register of a line's pending writes that holds its own value (24.1 ps). The flow stages took 17 minutes in one `make pnr-buffer` on three cores, 11 of them in the router, which peaked at 4.7 GB. Its equivalence check, without the synthesis stages, had no answer after 57 minutes. With them `make pnr-eq-buffer` proved the routed buffer of this version equal in 94 seconds. Its reference leaves unknown the outputs of lines 9 to 16 and of banks 2 and 3, which the buffer's interfaces hold at their default sizes and the four-port buffer does not drive, and a read of a line's three-entry bank queue at the fourth value of its 2-bit pointer, which the pointer never takes after reset, by a reading of the RTL.
 
-At its full sizes the egress block holds 1,072 macros and 481,178 cells before layout at four ports, because its read counts follow the pool of 65,536 cells (`TOTAL_CELLS` in nt_pkg) and its queues hold 2,048 descriptors a port (`DESC_PER_PORT`), and its gate lists and readers keep most of its registers. `nt_egress` takes the pool and the descriptors a port as parameters (`POOL_CELLS`, `DESC_COUNT`), which the bridge leaves at the package constants, and `make pnr-egress` lays out the whole four-port block with 16 gate list entries, the buffer's pool of 4,096 cells and 512 descriptors a port, the least count at which each queue RAM passes 4,096 bits and so stays in macros as in the bridge. Synthesis gives 458,546 cells (109,255 registers) and 172 macros, and its estimate misses the clock by 292 ps on a path from the input `time_in.jump` into a gate list's restart engine, which the input delay of 850 ps starts late (doc/known_issues.rst, Egress block layout). The layout, at 35% utilization, takes the port delays against the neighbour of the stream filters and gates (436 ps), a unit of like size, and the same second hold repair of the outputs. Its clock tree had a latency of 508 to 535 ps at WC when built, the hold repair added 106,499 buffers and the repair of the outputs 21,799 more at 3,058 outputs, and after global routing the block had 727,077 cells, a hold slack of 30.0 ps and a setup slack of -61.1 ps at WC, on a path within channel 2 from the reader's frame entry into the editor's data register, and -31.8 ps on an editor's output `tx.data`. The detailed router of the first run was stopped by the machine's lack of memory at 2,285 violations, and the flow was resumed from the run's own global route with the same settings. The router then stopped after five rounds with 277 violations, because their count no longer fell, 201 of them in the channel west of one macro column near the die's bottom edge, where it found more nets than tracks. The final extraction refused the layout for its shorts, so the run gives no routed timing and no unrouted net count. The flow stages took 45 minutes on three cores up to the stopped router, and 14 minutes from the resumed route to the refused extraction. The run placed its macro columns before their pin edges were moved into the supply stripe pairs, and none of its columns lay within 0.4 µm east of a pair. `make pnr-eq-egress` proved the routed netlist of that run, written before the extraction, equal to its RTL in 247 seconds, with the reads past the end of `credit` in the scheduler registers and of the remainder engine's operands in `nt_gate_start` taken as free, which synthesis flags there. Since the whole block does not yet route clean, `make pnr` lays the egress block out by its parts as before (`EGRESS_PARTS` in syn/pnr/units.mk, `make pnr-egress_NAME`): one unit for each of the 13 modules that the block instantiates, at the parameters of the four-port block. The host's scheduler and editor, the express readers and the editors and R-TAG stages of ports 1 to 3 differ from the laid-out forms only by a constant and are not laid out apart. The logic of `nt_egress` itself (7,300 cells and 92 registers by a synthesis with the 13 parts as black boxes: the start permits, class eligibility, idle counters, the count selection of each bank and the bus assembly) is not laid out with them, and they time no path from one part to another, each part being timed against the SDC's port delays alone. Every part met its targets in its first run. The read counts (256 macros) and the class queue (112 macros) left 7,075 and 7,582 router violations after the router's first pass and none at the end, and took 25 and 30 minutes on two cores, the other parts 2 to 13 minutes on one core. The read count RAM uses 4 of the 64 bits of each macro, so 512 of the block's macros are a sixteenth full. Their clock trees reach 707 and 608 ps, and their inputs meet hold against the real clock's port delays.
+At its full sizes the egress block holds 1,072 macros and 481,178 cells before layout at four ports, because its read counts follow the pool of 65,536 cells (`TOTAL_CELLS` in nt_pkg) and its queues hold 2,048 descriptors a port (`DESC_PER_PORT`), and its gate lists and readers keep most of its registers. `nt_egress` takes the pool and the descriptors a port as parameters (`POOL_CELLS`, `DESC_COUNT`), which the bridge leaves at the package constants, and `make pnr-egress` lays out the whole four-port block with 16 gate list entries, the buffer's pool of 4,096 cells and 512 descriptors a port, the least count at which each queue RAM passes 4,096 bits and so stays in macros as in the bridge. Synthesis gives 458,546 cells (109,255 registers) and 172 macros, and its estimate misses the clock by 292 ps on a path from the input `time_in.jump` into a gate list's restart engine, which the input delay of 850 ps starts late (doc/known_issues.rst, Egress block layout). The layout, at 35% utilization, takes the port delays against the neighbour of the stream filters and gates (436 ps), a unit of like size, and the same second hold repair of the outputs. Its clock tree had a latency of 508 to 535 ps at WC when built, the hold repair added 106,499 buffers and the repair of the outputs 21,799 more at 3,058 outputs, and after global routing the block had 727,077 cells, a hold slack of 30.0 ps and a setup slack of -61.1 ps at WC, on a path within channel 2 from the reader's frame entry into the editor's data register, and -31.8 ps on an editor's output `tx.data`. The detailed router of the first run was stopped by the machine's lack of memory at 2,285 violations, and the flow was resumed from the run's own global route with the same settings. The router then stopped after five rounds with 277 violations, because their count no longer fell, 201 of them in the channel west of one macro column near the die's bottom edge, where it found more nets than tracks. The final extraction refused the layout for its shorts, so the run gives no routed timing and no unrouted net count. The flow stages took 45 minutes on three cores up to the stopped router, and 14 minutes from the resumed route to the refused extraction. The run placed its macro columns before their pin edges were moved into the supply stripe pairs, and none of its columns lay within 0.4 µm east of a pair. `make pnr-eq-egress` proved the routed netlist of that run, written before the extraction, equal to its RTL in 247 seconds, with the reads past the end of `credit` in the scheduler registers and of the remainder engine's operands in `nt_gate_start` taken as free, which synthesis flags there. Since the whole block does not yet route clean, `make pnr` lays the egress block out by its parts as before (`EGRESS_PARTS` in syn/pnr/units.mk, `make pnr-egress_NAME`): one unit for each of the 13 modules that the block instantiated before its split into destinations and channels, at the parameters of the four-port block. The host's scheduler and editor, the express readers and the editors and R-TAG stages of ports 1 to 3 differ from the laid-out forms only by a constant and are not laid out apart. The glue of the block (7,300 cells and 92 registers by a synthesis before the split with the 13 parts as black boxes: the start permits, class eligibility, idle counters, the count selection of each bank and the bus assembly, now in `nt_egress`, `nt_egress_dest` and `nt_egress_channel`) and the deferred count arbiter `nt_egress_defer_arb`, added since, are not laid out with them, and they time no path from one part to another, each part being timed against the SDC's port delays alone. Every part met its targets in its first run. The read counts (256 macros) and the class queue (112 macros) left 7,075 and 7,582 router violations after the router's first pass and none at the end, and took 25 and 30 minutes on two cores, the other parts 2 to 13 minutes on one core. The read count RAM uses 4 of the 64 bits of each macro, so 512 of the block's macros are a sixteenth full. Their clock trees reach 707 and 608 ps, and their inputs meet hold against the real clock's port delays.
 
 `make netlist-test` runs the synthesized transparent clock stage (`nt_tc_patch`) in its unit test in place of the RTL, with the kit's cell models, and it passes. `make netlist-xstart` synthesizes the four-port build (about 1.18 million cells) and starts it in the four-state simulator with every register and memory unknown: after 16 cycles of reset every control output (stream valid and ready, the transmit control lanes, the management port's ready, valid and response, and the interrupt) is known in each of the 2,000 cycles checked. The whole default build was not simulated as a netlist.
 
