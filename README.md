@@ -182,6 +182,7 @@ The CI must end within 120 minutes on a two-core machine. One clean-clone run of
 | --- | --- | --- |
 | `.ci/run`, first run | 2,306 s (38.4 min), measured | not measured on an idle machine (aim: 30 minutes) |
 | `.ci/run`, second run | 2,554 s (42.6 min), measured | not measured on an idle machine (aim: 30 minutes) |
+| `.ci/run` on this version | not measured | 812 s (13.5 min), measured on an otherwise idle machine; 4,654 s of processor time, 224 passed, 0 failed, 98.5% of lines and 96.9% of branches, 60 of 60 cover points |
 
 `make regress` ran whole on the version of that two-core run, with four jobs on a shared machine: 113 of its 116 runs passed in 5,082 s of processor time, `egress_strip` and `egress_third` failed under Verilator as their list entries said, and `egress_third_4p` failed under Verilator, which its entry named for the default simulator alone. The three have passed under both simulators since the read ahead behind short frames and left the list. On the egress block of this version, `make regress` ran the egress, scheduler and buffer unit tests under Verilator (16 tests, each passing, and `egress` and `egress_4p` again after the deferred count arbiter's last change), and 24 top-level tests of the egress block ran under the default simulator on the read ahead before the pool and descriptor parameters and that change (`top_latency`, `top_line_rate`, `top_line_rate_rtag`, `top_min_line_rate_rtag`, `top_express_busy_banks`, `top_mm_preempt_delay`, `top_sched_permit`, `top_sched_s3`, `top_min_regression`, `top_max_regression`, `top_priority`, `top_sched_priority`, `top_link_fault`, `top_egress_reset`, `top_sched_hold`, `top_sched_gates`, `top_sched_cbs`, `top_sched_r1`, `top_min_egress_regression`, `top_max_egress_regression`, `top_reset_multicast`, `top_sched_gate_frame_end`, `top_mm_link`, `top_forwarding`), each passing. The other top-level tests have not run under the default simulator on this egress block.
 
