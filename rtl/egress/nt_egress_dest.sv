@@ -65,13 +65,6 @@ module nt_egress_dest
     assign dest_return_valid = {1'b0, express.return_valid};
     assign express.return_done = return_apply;
 
-    assign express.load = sched_load[0];
-    assign express.peek = sched_peek[0];
-    assign express.desc = sched_desc;
-    assign express.index = sched_index;
-    assign express.tclass = sched_class;
-    assign express.discard = sched_discard;
-    assign express.fresh = enq_fresh;
     assign express.gate_open = '0;
     assign express.gate_close = '0;
   end else begin : g_port
@@ -85,13 +78,6 @@ module nt_egress_dest
     assign express.return_done = return_apply && !return_second;
     assign preemptable.return_done = return_apply && return_second;
 
-    assign express.load = sched_load[0];
-    assign express.peek = sched_peek[0];
-    assign express.desc = sched_desc;
-    assign express.index = sched_index;
-    assign express.tclass = sched_class;
-    assign express.discard = sched_discard;
-    assign express.fresh = enq_fresh;
     assign preemptable.load = sched_load[1];
     assign preemptable.peek = sched_peek[1];
     assign preemptable.desc = sched_desc;
@@ -100,6 +86,15 @@ module nt_egress_dest
     assign preemptable.discard = sched_discard;
     assign preemptable.fresh = enq_fresh;
   end
+
+  // the express place is driven alike for the host and a network port
+  assign express.load = sched_load[0];
+  assign express.peek = sched_peek[0];
+  assign express.desc = sched_desc;
+  assign express.index = sched_index;
+  assign express.tclass = sched_class;
+  assign express.discard = sched_discard;
+  assign express.fresh = enq_fresh;
 
   // one reader's frames go back at a time, the express reader's first
   assign return_second = !dest_return_valid[0];
