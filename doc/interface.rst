@@ -95,7 +95,7 @@ Ports are numbered 0 to ``NUM_PORTS - 1``. The host is internal port 8 in every 
 Reset and initialization
 ========================
 
-While ``rst_n`` is low every control register takes its reset value, every 25GMII transmit lane carries idle (``0x07`` with its control bit set), ``s_axis_tready`` and ``m_axis_tvalid`` are low and the management port accepts nothing.
+While ``rst_n`` is low every control register takes its reset value, every 25GMII transmit lane carries idle (``0x07`` with its control bit set), ``s_axis_tready`` and ``m_axis_tvalid`` are low and the management port accepts nothing. One cycle of ``rst_n`` low is a complete reset.
 
 After ``rst_n`` rises, the block clears the RAMs whose contents matter (table valid bits, multicast read counts, counters, free lists). The tables, the multicast read counts and the counter families are cleared one row of every register file tile a cycle, so each of those clears takes 128 cycles at any depth (129 for the VLAN table, which then writes VID 1). The recovery and sequence generation functions, the port counters and the gate lists are cleared one entry a cycle. Initialization ends when the longest clear ends. ``STATUS.INIT_DONE`` is set at that point, which is at most ``INIT_CYCLES`` cycles after the first cycle with ``rst_n`` high.
 
@@ -245,7 +245,7 @@ The host is internal port 8. Frames cross the two AXI4-Stream ports with a prefi
      -
      - ignored
 
-A host frame is 60 to ``MAX_FRAME - 4`` bytes of port 8 after its prefix. A shorter one, or a transfer whose ``tlast`` comes within the prefix, is discarded and counted in ``RX_RUNT`` of port 8, and a longer one in ``RX_OVERSIZE``. With a ``MAX_FRAME`` below 64 a frame that is both short and long counts as oversize, as on the network ports, while a transfer that ends within its prefix is always a runt. The ingress timestamp of a host frame is the time of the cycle in which its first word after the prefix is accepted. A frame with a directed mask goes to those ports, limited to the ports that exist, without VLAN rules, learning or table lookup, and leaves every port as the host wrote it. Its class is the one in the prefix or, without it, the class of its priority. A frame without a directed mask is forwarded as though received on port 8.
+A host frame is 60 to ``MAX_FRAME - 4`` bytes of port 8 after its prefix. A shorter one, or a transfer whose ``tlast`` comes within the prefix, is discarded and counted in ``RX_RUNT`` of port 8, and a longer one in ``RX_OVERSIZE``. With a ``MAX_FRAME`` below 64 a frame that is both short and long counts as oversize, as on the network ports, while a transfer that ends within its prefix is always a runt. The ingress timestamp of a host frame is the time of the cycle in which its first word after the prefix is accepted. A frame with a directed mask goes to those ports, limited to the ports that exist, without VLAN rules, learning or table lookup, and leaves every port as the host wrote it. Its class is the one in the prefix or, without it, the class of its priority. A frame without a directed mask is forwarded as though received on port 8, and the class bits of its prefix are ignored.
 
 ``s_axis_tready`` is low while the host channel cannot take a word, and during reset and initialization. The host's egress queues hold frames while ``m_axis_tready`` is low; only the admission thresholds drop frames toward the host. An egress timestamp request is answered, when the frame starts on each port it leaves, by an entry in the transmit timestamp FIFO (``TXTS_*`` registers) holding the tag, the port and the egress timestamp.
 
@@ -254,7 +254,7 @@ Ingress processing
 
 Each port has two receive channels, express and preemptable, and the host has one. Channel ``2p`` is the express channel of port ``p``, channel ``2p + 1`` its preemptable channel, and channel ``2 * NUM_PORTS`` the host. A preemptable frame arrives on the preemptable channel only while the port's MAC merge sublayer is enabled (see MAC merge sublayer); otherwise every frame of a port arrives on its express channel.
 
-The end of a frame of 64 bytes or more makes one request to the classification pipeline exactly five cycles (``RX_REQ_LATENCY``) after the cycle that holds its terminate character; the host channel makes its request five cycles after the cycle in which ``tlast`` is accepted. A channel queues up to three requests, two in the four-port build. This is enough because every request is picked no later than 26 cycles after it is made, 16 cycles in the four-port build, when every port's line keeps the receive gap of five bytes. A frame dropped in reassembly makes its request when the drop is seen, at the SMD that drops it or at the link fault, so a port's requests can come 1 cycle apart or in the same cycle. A port still makes at most ceil(n / 10) + 1 requests in any n consecutive cycles. The requests of an express channel and of the host are at least 10 cycles apart, and any two, three and four consecutive requests of a preemptable channel span at least 8, 18 and 28 cycles. The pipeline takes one request a cycle and picks by these rules, in order:
+The end of a frame of 64 bytes or more makes one request to the classification pipeline exactly five cycles (``RX_REQ_LATENCY``) after the cycle that holds its terminate character; the host channel makes its request five cycles after the cycle in which ``tlast`` is accepted. A frame that passes ``MAX_FRAME`` makes its request five cycles after the cycle that holds its first byte past ``MAX_FRAME``, and not at its terminate. A channel queues up to three requests, two in the four-port build. This is enough because every request is picked no later than 26 cycles after it is made, 16 cycles in the four-port build, when every port's line keeps the receive gap of five bytes. A frame dropped in reassembly makes its request when the drop is seen, at the SMD that drops it or at the link fault, so a port's requests can come 1 cycle apart or in the same cycle. A port still makes at most ceil(n / 10) + 1 requests in any n consecutive cycles. The requests of an express channel and of the host are at least 10 cycles apart, and any two, three and four consecutive requests of a preemptable channel span at least 8, 18 and 28 cycles. The pipeline takes one request a cycle and picks by these rules, in order:
 
 1. a request that has waited 16 cycles or more (``ARB_AGE_LIMIT``), oldest first;
 2. a request of an express channel, oldest first;
@@ -349,7 +349,7 @@ Egress scheduling
 
 Each port has eight class queues. Frames are picked for each MAC of the port on its own: for the express and the preemptable MAC of a network port (see MAC merge sublayer), or for the one MAC of the host. A MAC picks its next frame from the highest eligible class with a frame waiting (see Egress scheduler) once the frame ahead of it on that MAC has started and the buffer has granted its last read, and, when that frame is longer than four 32-byte cells as stored, once at most four of its cells are left to send, the one being sent included. A frame has started in the cycle in which the MAC takes its ``sop`` beat, which is exactly 4 cycles before its start character on ``gmii_txd``, so the pick can be made in that cycle. A frame enqueued in cycle t takes part in the picks from cycle t + 1.
 
-The order of the frames of one MAC of a network port follows from this rule. Let a frame H be enqueued in cycle t, with its class eligible from then on. A frame L of a lower class of the same MAC starts ahead of H only when the frame before L on that MAC had its start character on ``gmii_txd`` no later than cycle t + 4. At most two frames of lower classes that start after cycle t therefore pass H, and the second of them only when the first started by cycle t + 4. One exception applies: a frame of at most 128 bytes as stored on a port whose R-TAG strip applies to it (see Frame replication and elimination) counts as started when it is offered to its MAC, which can be earlier than its start, so the frame behind it can be picked before it starts.
+The order of the frames of one MAC of a network port follows from this rule. Let a frame H be enqueued in cycle t, with its class eligible from then on. A frame L of a lower class of the same MAC starts ahead of H only when the frame before L on that MAC had its start character on ``gmii_txd`` no later than cycle t + 4. At most two frames of lower classes that start after cycle t therefore pass H, and the second of them only when the first started by cycle t + 4. One exception applies: a frame of at most 128 bytes as stored whose stream entry has the port in its strip mask and not in its insert mask, whether or not it carries an R-TAG (see Frame replication and elimination), counts as started when it is offered to its MAC, which can be earlier than its start, so the frame behind it can be picked before it starts.
 
 A frame enqueued on a port that holds no other frame and has sent nothing in the 16 cycles before starts on ``gmii_txd`` at most 15 cycles after its enqueue, whatever the other ports send. A port with ``TX_ENABLE`` clear holds its queues even during a link fault.
 

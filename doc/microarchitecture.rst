@@ -112,6 +112,11 @@ Time
 
 ``elapsed`` is the elapsed count of the current cycle and ``elapsed_ahead`` the count of the cycle ``ELAPSED_LEAD`` (4) cycles later, exactly, so a transmit MAC can read at its start decision the count of its start character. Every consumer gets its own ``nt_time_if``, driven by a register copy (``nt_time_copy``) of the values that the time base computes a cycle ahead. ``step_ns_next`` is ``step_ns`` of the next cycle, taken from those values before the copy.
 
+One-port RAM (``nt_ram_1rw``)
+-----------------------------
+
+``nt_ram_1rw`` has one port. With ``enable`` high and ``write`` low it returns the addressed word on ``read_data`` in the next cycle, and with both high it stores ``write_data`` and leaves ``read_data`` as it was.
+
 Protocol rules from the models
 ==============================
 

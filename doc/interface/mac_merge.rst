@@ -170,6 +170,8 @@ While it is set, each mPacket is passed by its delimiter:
    * - any other byte
      - discarded, counted in ``MM_SMD_ERR``
 
+A bad byte among the first five after the start character counts ``RX_PREAMBLE``, and a sixth byte that is neither ``0x55`` nor an SMD-C, or a seventh that is no known delimiter, counts ``MM_SMD_ERR``.
+
 At the end of a start or continuation mPacket the preemptable MAC compares the CRC of every frame byte received so far with the last four bytes. If they equal the FCS, the frame ends and is checked and counted like any frame. If they equal the mCRC, the fragment ends and the frame stays open for its next continuation. Otherwise the frame ends with ``RX_FCS_ERR``. A fragment can end after any octet. A fragment that ends with a valid mCRC must hold at least 60 frame bytes, the smallest the standard lets a transmitter send (64 octets with the mCRC at ``addFragSize`` 0), and a continuation must hold at least 60 frame bytes whatever it ends with. A shorter one drops the frame and counts ``MM_ASSEMBLY_ERR``. A frame that ends whole after at least one continuation is counted in ``MM_ASSEMBLY_OK`` as well as in ``RX_FRAMES``. The other receive checks (code errors, ``MAX_FRAME`` over the reassembled length, runt) apply to the reassembled frame. An open frame stays open while express frames, verify and respond mPackets and idle pass, however long.
 
 The beats of a frame run on across its fragments. The bytes at the end of a fragment that do not fill a beat are kept and lead the first beat of the next continuation, so every beat but the last carries 8 bytes. A fragment of n bytes that follows r kept bytes gives floor((r + n) / 8) beats, which is at least 7 for the smallest fragment (a start fragment of 60 to 63 bytes gives exactly 7). A beat other than the last leaves 2 cycles after the line word that holds the fifth byte after its own last byte, and the eop beat of a frame 3 cycles after its terminate, as for a frame sent whole.

@@ -89,7 +89,7 @@ Gate lists after a time change
 
 A set or an adjustment of the PTP time leaves a running list at a position that no longer matches its base time. In the first cycle that shows the new time (``t_j``), the port starts a replacement of the oper list by itself, placed like a swap: the list starts at entry 0 at the first cycle start of the oper list no earlier than ``t_j + 2,048 ns``. This happens after every set or adjustment, whether or not an admin swap is pending, and a replacement still pending is placed again. Until the replacement the running list keeps running at its old rhythm, counted in elapsed time, so a class is neither closed for the length of the offset nor walked through its entries. The replacement time counts as a swap time for the swap close and for the cycle time extension of the running list.
 
-A pending admin swap is placed again in the same cycle, by the rule of ``CONFIG_CHANGE`` with ``t_j`` in place of ``t_w``. When its new swap time is no later than the replacement, the swap takes place and the replacement is dropped. Otherwise the replacement takes place first and the swap follows at its own time. ``CONFIG_PENDING`` stays set until the swap, and a replacement alone never sets it.
+A pending admin swap is placed again in the same cycle, by the rule of ``CONFIG_CHANGE`` with ``t_j`` in place of ``t_w``. When its new swap time is no later than the replacement, the swap takes place and the replacement is dropped. Otherwise the replacement takes place first and the swap follows at its own time. ``CONFIG_PENDING`` stays set until the swap, and a replacement alone never sets it. A replacement does not raise interrupt bit 7.
 
 Registers
 ---------
@@ -113,7 +113,7 @@ The registers of port p sit at ``0x8000 + 0x100 * p``. Offsets of unused ports a
      - ``GATE_STATUS``
      - RO, bit 10 W1C
      - ``0xFF``
-     - 7:0 oper gate states, 8 ``CONFIG_PENDING``, 9 ``RUNNING``, 10 ``ERROR``, 11 ``HOLD``, 23:16 oper entry index
+     - 7:0 oper gate states, 8 ``CONFIG_PENDING``, 9 ``RUNNING`` (a list is installed and ``GATE_ENABLE`` is set), 10 ``ERROR``, 11 ``HOLD``, 23:16 oper entry index
    * - ``0x08``
      - ``ADMIN_BASE_NS``
      - RW
@@ -158,7 +158,7 @@ The registers of port p sit at ``0x8000 + 0x100 * p``. Offsets of unused ports a
      - ``GCL_DATA1``
      - RW
      - ``0x20``
-     - 29:0 ``interval``; a write stores the last value written to ``GCL_DATA0`` and this value in admin entry ``GCL_INDEX`` and adds 1 to ``GCL_INDEX``; a read returns the interval of admin entry ``GCL_INDEX``
+     - 29:0 ``interval``; a write stores the last value written to ``GCL_DATA0`` and this value in admin entry ``GCL_INDEX`` and adds 1 to ``GCL_INDEX``, wrapping from ``GCL_DEPTH - 1`` to 0; a read returns the interval of admin entry ``GCL_INDEX``
    * - ``0x2C``
      - ``OPER_CYCLE_TIME``
      - RO
@@ -190,7 +190,7 @@ A read of ``GCL_DATA0`` or ``GCL_DATA1`` returns admin entry ``GCL_INDEX`` as st
 Counters
 --------
 
-``CNT_TX_OVERRUN`` (port counter 26) counts transmission overruns as the standard defines them: a gate that closes while a frame of its class is still being sent on either MAC of the port. Because the permit is tested at the start of every frame, only a cycle time extension, a swap, a replacement or a write that sets ``GATE_ENABLE`` on an installed list can cause one. The last takes effect two cycles after the write, and a frame that started while the bit was clear is not held back by the gates it then meets, so software should set ``GATE_ENABLE`` while the port's gated classes are idle.
+``CNT_TX_OVERRUN`` (port counter 26) counts transmission overruns as the standard defines them: a gate that closes while a frame of its class is still being sent on either MAC of the port. Because the permit is tested at the start of every frame, only a cycle time extension, a swap, a replacement, a preemptable frame held by ``hold_request`` or cut by express frames past its gate's close, or a write that sets ``GATE_ENABLE`` on an installed list can cause one. The last takes effect two cycles after the write, and a frame that started while the bit was clear is not held back by the gates it then meets, so software should set ``GATE_ENABLE`` while the port's gated classes are idle.
 
 .. list-table::
    :header-rows: 1

@@ -22,7 +22,7 @@ Key types
      - IP stream identification
      - IP version, source and destination address, DSCP, next protocol, UDP source and destination port
 
-A frame that carries IPv4 or IPv6 is looked up under type 3 when its ingress port has ``IP_ENABLE`` set. Every other frame is looked up under the port's ``MAC_TYPE``, and not at all when that is 0 or 3. The VID of types 1 and 2 is the classified VID, which is the tag's VID for a frame with a non-zero VID in its C-tag and the port's ``PVID`` otherwise. The next protocol of an IPv6 frame is the one that follows its extension headers. The port fields hold the UDP ports of a UDP frame when the port has ``IP_PORTS`` set, and are zero otherwise, so a port that clears ``IP_PORTS`` identifies streams without their ports.
+A frame that carries IPv4 or IPv6 is looked up under type 3 when its ingress port has ``IP_ENABLE`` set. Every other frame is looked up under the port's ``MAC_TYPE``, and not at all when that is 0 or 3. The VID of types 1 and 2 is the classified VID, which is the tag's VID for a frame with a non-zero VID in its C-tag and the port's ``PVID`` otherwise. The next protocol of an IPv6 frame is the one that follows its extension headers. A fragment other than the first is keyed without ports, with the IPv4 protocol or the next header field of its IPv6 fragment header as its next protocol, and it is not taken as UDP or PTP. The port fields hold the UDP ports of a UDP frame when the port has ``IP_PORTS`` set, and are zero otherwise, so a port that clears ``IP_PORTS`` identifies streams without their ports.
 
 Every key is written as ten 32-bit words ``K0`` to ``K9`` (a 320-bit vector ``K``, bit 0 is bit 0 of ``K0``). Fields that a type does not use are zero, and bits not listed are zero.
 

@@ -11,9 +11,10 @@ A frame is corrected on a network port when all of the following hold:
 * it was found to be PTP at ingress (ethertype ``0x88F7``, or UDP destination port 319 over IPv4 or IPv6), after at most two VLAN tags and an R-TAG;
 * its ``messageType`` (low four bits of PTP octet 0) is 0 (Sync), 1 (Delay_Req), 2 (Pdelay_Req) or 3 (Pdelay_Resp);
 * its ``twoStepFlag`` (bit 1 of PTP octet 6) is clear;
+* it reaches the end of its correction field (P + 16 octets or more, see Positions);
 * it is not a host frame with a directed port mask.
 
-A two-step message, every general message, a PTP message on UDP port 320 and a directed host frame leave the port as they would without the transparent clock. A host frame without a directed mask is corrected like a frame from a network port, its ingress count being taken when its first word after the prefix is accepted.
+A two-step message, every general message, a PTP message on UDP port 320, a frame shorter than P + 16 octets and a directed host frame leave the port as they would without the transparent clock. A host frame without a directed mask is corrected like a frame from a network port, its ingress count being taken when its first word after the prefix is accepted.
 
 Residence time
 --------------
