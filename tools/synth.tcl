@@ -49,6 +49,12 @@ foreach macro $macros {
 foreach parameter $parameters {
   lappend options -parameter $parameter
 }
+# The bridge's reset stages are equal registers, one for each unit, and would be joined into one net
+# of several hundred thousand loads. Every other equal register of the bridge stays too, such as the
+# copies of the time.
+if {$top eq "nt_bridge"} {
+  set_keep_registers
+}
 read_rtl {*}$options {*}$files
 set_design_rules -same_polarity
 
@@ -73,4 +79,12 @@ report_wns -max > $out_dir/wns.rpt
 report_tns -max > $out_dir/tns.rpt
 report_checks -path_count 20 -group_path_count 20 -format end > $out_dir/endpoints.rpt
 report_checks -path_count 1 > $out_dir/worst_path.rpt
+
+# reset stages of the bridge
+if {$top eq "nt_bridge"} {
+  report_checks -from [get_ports rst_n] -path_count 1 > $out_dir/reset_pin.rpt
+  set unit_resets [get_cells {rst_pin_n$* *_rst_n$* port_rst_n\[*\]$* port_time_rst_n\[*\]$*}]
+  report_checks -from $unit_resets -path_count 40 -group_path_count 40 -format end > $out_dir/reset_units.rpt
+  report_checks -from $unit_resets -path_count 1 >> $out_dir/reset_units.rpt
+}
 
