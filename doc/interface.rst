@@ -95,9 +95,26 @@ Ports are numbered 0 to ``NUM_PORTS - 1``. The host is internal port 8 in every 
 Reset and initialization
 ========================
 
-While ``rst_n`` is low every control register takes its reset value, every 25GMII transmit lane carries idle (``0x07`` with its control bit set), ``s_axis_tready`` and ``m_axis_tvalid`` are low and the management port accepts nothing. One cycle of ``rst_n`` low is a complete reset.
+``rst_n`` is registered at the pin and once more in front of every unit, so all units enter and leave reset together, two cycles after ``rst_n`` falls and two cycles after it rises.
 
-After ``rst_n`` rises, the block clears the RAMs whose contents matter (table valid bits, multicast read counts, counters, free lists). The tables, the multicast read counts and the counter families are cleared one row of every register file tile a cycle, so each of those clears takes 128 cycles at any depth (129 for the VLAN table, which then writes VID 1). The recovery and sequence generation functions, the port counters and the gate lists are cleared one entry a cycle. Initialization ends when the longest clear ends. ``STATUS.INIT_DONE`` is set at that point, which is at most ``INIT_CYCLES`` cycles after the first cycle with ``rst_n`` high.
+.. list-table::
+   :header-rows: 1
+
+   * - Edge of ``rst_n``
+     - Cycle n
+     - Units
+   * - falls
+     - first cycle with ``rst_n`` low
+     - run in cycles n and n + 1, in reset from cycle n + 2
+   * - rises
+     - first cycle with ``rst_n`` high
+     - in reset in cycles n and n + 1, running from cycle n + 2
+
+One cycle of ``rst_n`` low is a complete reset. The first cycle after reset is cycle n + 2 of the rising edge, and every figure in this reference that counts from reset counts from that cycle. In the two cycles after ``rst_n`` falls the ports work as before, and what they accept is lost with the reset.
+
+While the units are in reset every control register takes its reset value, every 25GMII transmit lane carries idle (``0x07`` with its control bit set), ``s_axis_tready`` and ``m_axis_tvalid`` are low and the management port accepts nothing. No port accepts a transfer from the cycle in which the units enter reset until the first cycle after reset.
+
+After reset, the block clears the RAMs whose contents matter (table valid bits, multicast read counts, counters, free lists). The tables, the multicast read counts and the counter families are cleared one row of every register file tile a cycle, so each of those clears takes 128 cycles at any depth (129 for the VLAN table, which then writes VID 1). The recovery and sequence generation functions, the port counters and the gate lists are cleared one entry a cycle. Initialization ends when the longest clear ends. ``STATUS.INIT_DONE`` is set at that point, which is at most ``INIT_CYCLES`` cycles after the first cycle after reset.
 
 .. list-table::
    :header-rows: 1
@@ -117,7 +134,7 @@ After ``rst_n`` rises, the block clears the RAMs whose contents matter (table va
 
 The top-level tests read ``INIT_DONE`` set 512 to 517 cycles after reset in the default build (``make test-top_reset``, ``test-top_latency``, ``test-top_egress_reset``, ``test-top_reset_multicast`` and ``test-top_stats``), 513 in the four-port build (``make test-top_min_regression``) and 515 in the build of 8,192 streams (``make test-top_max_regression``), so each figure leaves a margin of at least 11 cycles.
 
-Until initialization ends, 25GMII receive ignores the line up to the first start character that follows the end of initialization, ``s_axis_tready`` stays low, and table commands wait. The management port accepts register transfers from the first cycle after reset ends, and reads of counters return zero during initialization. A frame being transmitted when ``rst_n`` falls is cut off, and the line goes to idle in the next cycle.
+Until initialization ends, 25GMII receive ignores the line up to the first start character that follows the end of initialization, ``s_axis_tready`` stays low, and table commands wait. The management port accepts register transfers from the first cycle after reset ends, and reads of counters return zero during initialization. A frame being transmitted when the units enter reset is cut off, and the line goes to idle in the next cycle.
 
 Clock and time
 ==============

@@ -11,6 +11,7 @@ set_input_delay -min 100 -clock clk $data_inputs
 set_output_delay -max 1000 -clock clk [all_outputs]
 set_output_delay -min 100 -clock clk [all_outputs]
 
-# reset is synchronous and distributed as an ordinary data input
+# Reset is synchronous and timed as data. The pin feeds one register, and each unit's reset comes from a
+# register of its own behind it.
 set_input_delay -max 1000 -clock clk [get_ports rst_n]
 set_input_delay -min 100 -clock clk [get_ports rst_n]

@@ -1,6 +1,2 @@
 # constraints for synthesis, before placement
 source [file join [file dirname [info script]] nt_bridge.sdc]
-
-# The reset tree is built during layout. Before placement rst_n is one unbuffered net to every register,
-# so its paths are timed only after placement, with the constraints of nt_bridge.sdc.
-set_false_path -from [get_ports rst_n]

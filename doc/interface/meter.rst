@@ -13,7 +13,7 @@ A metered frame leaves the meter green, yellow or red. A red frame is dropped. A
 Time and units
 --------------
 
-Meters use the cycle count as their clock. The meter time of a frame is the number of cycles from the first cycle with ``rst_n`` high to the cycle in which the frame was picked by the pipeline (cycle 0 of its slot), and the meter time of a table command is the cycle of its maintenance slot. Frames and commands are applied to a meter in slot order.
+Meters use the cycle count as their clock. The meter time of a frame is the number of cycles from the first cycle after reset to the cycle in which the frame was picked by the pipeline (cycle 0 of its slot), and the meter time of a table command is the cycle of its maintenance slot. Frames and commands are applied to a meter in slot order.
 
 Bucket levels and rates are fixed-point numbers in units of 2^-24 byte. A rate is bytes a cycle with 4 integer and 24 fraction bits, so its field holds ``round(bit_rate / 8 / 390.625e6 * 2^24)``. The largest rate is just under 16 bytes a cycle (about 50 Gb/s), and one unit is about 186 b/s.
 

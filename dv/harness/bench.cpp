@@ -96,6 +96,9 @@ Bench::Bench(VerilatedContext *context, const Options &opts)
   host_out.on_error = [this](const std::string &text) { error("cycle " + std::to_string(cycle) + ": " + text); };
   axil.random = &random;
 
+  // The units' resets power up unknown and follow rst_n only RESET_STAGES cycles late, so the checkers are
+  // switched on once the first reset has reached the units.
+  context_->assertOn(false);
   dut_->clk = 0;
   dut_->rst_n = 0;
   dut_->eval();
@@ -155,7 +158,8 @@ void Bench::tick() {
   dut_->s_axis_tdata = data;
   dut_->s_axis_tkeep = keep;
   dut_->s_axis_tlast = last;
-  bool ready = !host_backpressure || host_out.drive_ready();
+  // ready is held without a draw while only the reset stages run, so a seed gives the same traffic
+  bool ready = !host_backpressure || (in_reset && !rst_low) || host_out.drive_ready();
   dut_->m_axis_tready = ready;
 
   AxilPins pins;
@@ -171,7 +175,7 @@ void Bench::tick() {
   dut_->s_axil_araddr = static_cast<uint16_t>(pins.araddr);
   dut_->s_axil_arprot = 0;
   dut_->s_axil_rready = pins.rready;
-  dut_->rst_n = !in_reset;
+  dut_->rst_n = !rst_low;
 
   dut_->clk = 0;
   dut_->eval();
@@ -189,12 +193,12 @@ void Bench::tick() {
     last_txc_[port] = in_reset ? 0xFF : txc;
   }
   if (!in_reset) egress.advance(cycle);
-  if (in_reset) {
+  if (units_in_reset) {
     if (dut_->s_axis_tready) error("s_axis_tready high during reset");
     if (!reset_first_cycle && dut_->m_axis_tvalid) error("m_axis_tvalid high during reset");
     if (dut_->s_axil_awready || dut_->s_axil_wready || dut_->s_axil_arready)
       error("management port ready during reset");
-  } else {
+  } else if (!in_reset) {
     if (dut_->s_axis_tready && first_tready_cycle == ~0ull) first_tready_cycle = cycle;
     host_in.handshake(cycle, dut_->s_axis_tready);
     host_out.sample(cycle, dut_->m_axis_tvalid, ready, dut_->m_axis_tdata, dut_->m_axis_tkeep, dut_->m_axis_tlast);
@@ -230,7 +234,6 @@ void Bench::reset(int cycles) {
            static_cast<unsigned long long>(cycle), cut_rx, cut_tx, host_in.in_frame() ? "mid-frame" : "idle",
            host_out.in_frame() ? "mid-frame" : "idle");
   in_reset = true;
-  reset_first_cycle = true;
   for (auto &driver : drivers) driver.abort();
   host_in.abort();
   host_out.abort();
@@ -243,7 +246,15 @@ void Bench::reset(int cycles) {
   mm_start_cycle_.clear();
   egress.reset();
   expected_timestamps.clear();
-  for (int i = 0; i < cycles; i++) tick();
+  for (int i = 0; i < cycles + RESET_STAGES; i++) {
+    rst_low = i < cycles;
+    units_in_reset = i >= RESET_STAGES;
+    reset_first_cycle = i <= RESET_STAGES;
+    if (i == RESET_STAGES) context_->assertOn(true);
+    tick();
+  }
+  rst_low = false;
+  units_in_reset = false;
   in_reset = false;
   cycle = 0;
   first_tready_cycle = ~0ull;

@@ -44,6 +44,8 @@ constexpr int METER_COUNT = NT_METER_COUNT;
 constexpr int FRER_HISTORY = NT_FRER_HISTORY;
 constexpr int GCL_DEPTH = NT_GCL_DEPTH;
 constexpr uint64_t INIT_CYCLES = 528;
+// the units enter and leave reset this many cycles after rst_n falls and rises
+constexpr int RESET_STAGES = 2;
 constexpr int EXPRESS_LATENCY_BOUND = 48;
 
 struct Options {
@@ -129,8 +131,12 @@ class Bench {
   std::mt19937_64 random;
   uint64_t cycle = 0;
   uint64_t total_cycles = 0;
+  // from the fall of rst_n until the units leave reset; cycle 0 is the first cycle after it
   bool in_reset = false;
+  // the units have not yet reset their outputs
   bool reset_first_cycle = false;
+  bool units_in_reset = false;
+  bool rst_low = false;
   bool host_backpressure = true;
 
   std::array<GmiiDriver, NUM_PORTS> drivers;

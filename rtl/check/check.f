@@ -74,3 +74,5 @@ rtl/check/nt_cover_egress.sv
 rtl/check/nt_cover_sched.sv
 rtl/check/nt_cover_cbs.sv
 rtl/check/nt_cover_bind.sv
+rtl/check/nt_reset_stage_check.sv
+rtl/check/nt_top_bind.sv

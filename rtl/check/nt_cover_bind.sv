@@ -4,7 +4,7 @@ module nt_cover_bind;
       .NUM_CHANNELS(NUM_CHANNELS)
   ) u_cover_bridge (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (classify_rst_n),
       .port_ev      (port_cnt_ev),
       .family_ev    (family_ev),
       .individual_ev(recovery_individual_ev),

@@ -134,6 +134,45 @@ module nt_bridge
   assign init_done = buffer_clear_done && classify_clear_done && egress_clear_done
       && stats_clear_done;
 
+  // reset stages
+  // The pin's reset is registered once and then once for each unit, so every unit enters and leaves reset
+  // two cycles after rst_n and its own reset net starts at a register. Synthesis must keep the unit
+  // registers apart although they are equal.
+  logic rst_pin_n;
+  logic regs_rst_n;
+  logic stats_rst_n;
+  logic time_base_rst_n;
+  logic host_time_rst_n;
+  logic egress_time_rst_n;
+  logic mm_rst_n;
+  logic host_port_rst_n;
+  logic ingress_rst_n;
+  logic classify_rst_n;
+  logic buffer_rst_n;
+  logic egress_rst_n;
+  logic [NUM_PORTS-1:0] port_rst_n;
+  logic [NUM_PORTS-1:0] port_time_rst_n;
+
+  always_ff @(posedge clk) begin
+    rst_pin_n <= rst_n;
+  end
+
+  always_ff @(posedge clk) begin
+    regs_rst_n <= rst_pin_n;
+    stats_rst_n <= rst_pin_n;
+    time_base_rst_n <= rst_pin_n;
+    host_time_rst_n <= rst_pin_n;
+    egress_time_rst_n <= rst_pin_n;
+    mm_rst_n <= rst_pin_n;
+    host_port_rst_n <= rst_pin_n;
+    ingress_rst_n <= rst_pin_n;
+    classify_rst_n <= rst_pin_n;
+    buffer_rst_n <= rst_pin_n;
+    egress_rst_n <= rst_pin_n;
+    port_rst_n <= {NUM_PORTS{rst_pin_n}};
+    port_time_rst_n <= {NUM_PORTS{rst_pin_n}};
+  end
+
   // management port
   assign axil.awvalid = s_axil_awvalid;
   assign axil.awaddr = s_axil_awaddr;
@@ -163,7 +202,7 @@ module nt_bridge
       .GCL_DEPTH        (GCL_DEPTH)
   ) u_regs (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (regs_rst_n),
       .init_done (init_done),
       .axil      (axil.subordinate),
       .cfg       (cfg),
@@ -196,7 +235,7 @@ module nt_bridge
       .METER_COUNT(METER_COUNT)
   ) u_stats (
       .clk                   (clk),
-      .rst_n                 (rst_n),
+      .rst_n                 (stats_rst_n),
       .events                (port_cnt_ev),
       .family_ev             (family_ev),
       .recovery_individual_ev(recovery_individual_ev),
@@ -207,7 +246,7 @@ module nt_bridge
 
   nt_time_base u_time_base (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (time_base_rst_n),
       .ctl      (time_ctl.server),
       .time_out (time_now.source),
       .time_next(time_next)
@@ -216,14 +255,14 @@ module nt_bridge
   // registered copies of the time near their consumers
   nt_time_copy u_host_time (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (host_time_rst_n),
       .time_next(time_next),
       .time_out (host_time.source)
   );
 
   nt_time_copy u_egress_time (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (egress_time_rst_n),
       .time_next(time_next),
       .time_out (egress_time.source)
   );
@@ -238,7 +277,7 @@ module nt_bridge
   logic                     mm_rd_absent;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!mm_rst_n) begin
       mm_wr_absent <= 1'b0;
       mm_rd_absent <= 1'b0;
     end else begin
@@ -268,7 +307,7 @@ module nt_bridge
 
     nt_time_copy u_time_copy (
         .clk      (clk),
-        .rst_n    (rst_n),
+        .rst_n    (port_time_rst_n[p]),
         .time_next(time_next),
         .time_out (port_time.source)
     );
@@ -289,7 +328,7 @@ module nt_bridge
         .PORT_INDEX(p)
     ) u_port (
         .clk        (clk),
-        .rst_n      (rst_n),
+        .rst_n      (port_rst_n[p]),
         .init_done  (init_done),
         .gmii_rxd   (gmii_rxd[p]),
         .gmii_rxc   (gmii_rxc[p]),
@@ -333,7 +372,7 @@ module nt_bridge
 
   nt_host_port u_host_port (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (host_port_rst_n),
       .init_done    (init_done),
       .s_axis_tvalid(s_axis_tvalid),
       .s_axis_tready(s_axis_tready),
@@ -379,7 +418,7 @@ module nt_bridge
       .NUM_PORTS(NUM_PORTS)
   ) u_ingress (
       .clk    (clk),
-      .rst_n  (rst_n),
+      .rst_n  (ingress_rst_n),
       .rx     (rx_bus.sink),
       .wr_done(wr_done.sink),
       .req    (ingress_req.source)
@@ -393,7 +432,7 @@ module nt_bridge
       .GCL_DEPTH        (GCL_DEPTH)
   ) u_classify (
       .clk                   (clk),
-      .rst_n                 (rst_n),
+      .rst_n                 (classify_rst_n),
       .cfg                   (cfg),
       .time_in               (time_now.sink),
       .req                   (ingress_req.sink),
@@ -416,7 +455,7 @@ module nt_bridge
       .NUM_PORTS(NUM_PORTS)
   ) u_buffer (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (buffer_rst_n),
       .cfg       (cfg),
       .rx        (rx_bus.sink),
       .wr_done   (wr_done.source),
@@ -434,7 +473,7 @@ module nt_bridge
       .GCL_DEPTH(GCL_DEPTH)
   ) u_egress (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (egress_rst_n),
       .init_done (init_done),
       .cfg       (cfg),
       .time_in   (egress_time.sink),
