@@ -79,7 +79,7 @@ A frame with four bytes or fewer before its ending character, including a frame 
 Start of reception
 ------------------
 
-After reset a start character is accepted only in a cycle in which ``init_done`` is high or has been high since reset. A frame whose start came earlier is ignored. ``RX_ENABLE`` is sampled at the start character, so a frame that has started is received whole and a disabled port counts nothing.
+After reset a start character is accepted only in a cycle in which ``init_done`` is high or has been high since reset. A frame whose start came earlier is ignored. The register that samples ``init_done`` is reset with the decode state, so one cycle of ``rst_n`` low is a complete reset. ``RX_ENABLE`` is sampled at the start character, so a frame that has started is received whole and a disabled port counts nothing.
 
 Ingress timestamp
 -----------------
@@ -284,7 +284,7 @@ Checks
 
 Bound checkers (``nt_mac_rx_check``, ``nt_mac_tx_check``, ``nt_mac_port_check``) assert the stream rules on both streams (marks only with ``valid``, no beat outside a frame, ``keep`` full inside a frame and contiguous on the eop beat, a waiting beat held stable), the eop latency and its cause, the start within 4 cycles of the ``sop`` beat, that the two transmit MACs are never busy or on the line together, that the port's counter sources never meet, and idle on the line during reset.
 
-The unit tests are ``make test-mac_port`` and ``make test-time_base``. The port test checks every FCS against zlib's CRC-32, receives every FCS-inclusive length from 64 to 2,048 bytes in both start lanes with random gaps of 5 to 24 bytes, every error kind and their precedence, runts down to an empty frame, oversize cuts, the shortest and a long gap, and the first start after initialization. It sends every length from 1 to 2,044 bytes back to back through a loopback into the receiver, checks the gap bounds and the average of exactly 12 bytes, both sources, underruns and error beats, disabled ports, link fault entry and exit in mid-frame with the exact timing, reset in mid-frame, and every timestamp with offsets near both ends of the signed range. It offers the sop of 400 frames of 60 to 459 bytes 1 to 5 cycles after the previous eop is taken, so a sop arrives in every cycle of the gap. The port's transparent clock stage takes each ``eop`` beat a cycle before its MAC, so a sop offered within 3 cycles is there by the earliest start and must keep a gap of 9 to 15 bytes, and a later one must be taken in the cycle it is offered, which is the MAC's start decision. The start character must be on the line exactly 4 cycles after the port takes the sop beat. The time base test compares every cycle of 400,000 with an exact integer model under random sets, adjustments and increments, and checks the nominal rate over 189,999 cycles to within 1 ns.
+The unit tests are ``make test-mac_port`` and ``make test-time_base``. The port test checks every FCS against zlib's CRC-32, receives every FCS-inclusive length from 64 to 2,048 bytes in both start lanes with random gaps of 5 to 24 bytes, every error kind and their precedence, runts down to an empty frame, oversize cuts, the shortest and a long gap, and the first start after initialization. It sends every length from 1 to 2,044 bytes back to back through a loopback into the receiver, checks the gap bounds and the average of exactly 12 bytes, both sources, underruns and error beats, disabled ports, link fault entry and exit in mid-frame with the exact timing, reset in mid-frame, a reset of one cycle across a frame followed by three frames during initialization that must not be received or counted, and every timestamp with offsets near both ends of the signed range. It offers the sop of 400 frames of 60 to 459 bytes 1 to 5 cycles after the previous eop is taken, so a sop arrives in every cycle of the gap. The port's transparent clock stage takes each ``eop`` beat a cycle before its MAC, so a sop offered within 3 cycles is there by the earliest start and must keep a gap of 9 to 15 bytes, and a later one must be taken in the cycle it is offered, which is the MAC's start decision. The start character must be on the line exactly 4 cycles after the port takes the sop beat. The time base test compares every cycle of 400,000 with an exact integer model under random sets, adjustments and increments, and checks the nominal rate over 189,999 cycles to within 1 ns.
 
 ``nt_mm_tx_check`` is bound to every port. It asserts that nothing preemptable starts or resumes while an express frame is waiting or being sent, that no frame or continuation starts while a hold is active, that verify and respond mPackets start only between frames, and that the verify status leaves ``SUCCEEDED`` and ``FAILED`` only for ``DISABLED`` or ``INITIAL``. ``nt_mm_rx_check`` is bound to both receive MACs. It asserts the eop beat one cycle after a frame end that is not a fragment end, no eop beat after a fragment end, a drop only of an open frame or of a fragment ending with an mCRC, the eop beat one cycle after every drop, a drop of the open frame whenever the sublayer is off, no open frame in the cycle after, continuations only into an open frame, and no new frame's ``sop`` while a frame is open. ``nt_mac_rx_check`` allows an eop beat with the sublayer off one cycle after such a drop.
 

@@ -200,11 +200,18 @@ module nt_mac_rx
         && gmii_rxd[31:0] == {SEQ_REMOTE_FAULT, 16'h0000, CHAR_SEQUENCE})
         || (gmii_rxc[7:4] == 4'b0001
         && gmii_rxd[63:32] == {SEQ_REMOTE_FAULT, 16'h0000, CHAR_SEQUENCE});
-    in_init_done <= init_done;
     in_lead_low_ok <= gmii_rxc[7:1] == '0 && gmii_rxd[47:8] == PREAMBLE_WORD[47:8];
     in_lead_tail_ok <= gmii_rxc[3:0] == '0 && gmii_rxd[15:0] == PREAMBLE_WORD[47:32];
     in_smd_low <= smd_decode(gmii_rxd[55:48], gmii_rxd[63:56]);
     in_smd_tail <= smd_decode(gmii_rxd[23:16], gmii_rxd[31:24]);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_init_done <= 1'b0;
+    end else begin
+      in_init_done <= init_done;
+    end
   end
 
   // first control character that ends the frame

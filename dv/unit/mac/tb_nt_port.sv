@@ -1323,6 +1323,36 @@ module tb_nt_port;
     check_counters("reset");
   endtask
 
+  // One cycle of reset across a frame with a bad FCS, then more such frames during
+  // initialization, which must be ignored. init_done falls after the reset edge, as the units'
+  // initialization flags do.
+  task automatic phase_short_reset();
+    rx_frame(random_bytes(1000), 0, 12, CORRUPT_FCS, 2048, 1'b0);
+    line_flush();
+    while (word_data.size() > 100) @(posedge clk);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    init_done <= 1'b0;
+    rx_expected = {};
+    for (int n = 0; n < PORT_CNT_NUM; n++) begin
+      count[n] = 0;
+      expect_count[n] = 0;
+    end
+    rx_bytes_total  = 0;
+    expect_rx_bytes = 0;
+    for (int frame = 0; frame < 3; frame++) begin
+      rx_frame(random_bytes(60 + 100 * frame), 4 * (frame % 2), 12 + 40 * frame, CORRUPT_FCS,
+               2048, 1'b0);
+    end
+    line_flush();
+    wait_rx_drained();
+    wait_cycles(40);
+    check_counters("during initialization after one cycle of reset");
+    phase_first_start(1);
+    check_counters("one cycle of reset");
+  endtask
+
   // main sequence
   initial begin
     errors = 0;
@@ -1375,6 +1405,8 @@ module tb_nt_port;
     $display("link fault done at cycle %0d", cycle);
     phase_reset();
     $display("reset done at cycle %0d", cycle);
+    phase_short_reset();
+    $display("one-cycle reset done at cycle %0d", cycle);
 
     $display("sent frames started in lane 0 %0d times and in lane 4 %0d times",
              line_lane_starts[0], line_lane_starts[1]);
