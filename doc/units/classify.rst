@@ -88,6 +88,8 @@ Cycle 0 is the cycle in which ``req.ready`` picks a request. A record "in cycle 
 
 Stream identification (``u_stream_id``) runs beside the forwarding lookups and its result joins the record in cycle 7. Cycles 7 to 9 are the stream filter and gate (``u_filter_gate``), 10 and 11 the flow meter (``u_meter``) and 12 frame replication and elimination (``u_frer``), each described in its own unit document. The record crosses the remaining cycles in ``nt_pipe_delay`` instances: ``u_lookup_delay`` from cycle 2 to 4, ``u_stream_id_stages`` from 4 to 7 and ``u_admit_delay`` from 14 to 16. The record's ``discard`` flag is set in cycle 4 for a receive error, a frame without buffer and a VLAN drop, and the meter and recovery stages read it, so a discarded frame takes no meter tokens and marks no sequence number as seen.
 
+The record's ``ptp_event`` marks a message that the transparent clock corrects: PTP of type 0 to 3 with ``twoStepFlag`` clear, over Ethernet or UDP port 319, in a frame that reaches the end of the correction field. The message fields are tested in cycle 0. The frame length must be at least ``ptp_offset`` plus 16, which is compared in cycle 1 from the registered record to keep the compare off the pick path. The parser sets ``ptp_offset`` with ``ptp``, so a frame cut before PTP octet 8 is judged by its real offset.
+
 Arbitration
 ===========
 
@@ -186,7 +188,7 @@ Assertions
 Verification
 ============
 
-``make test-classify`` (eight ports) and ``make test-classify_min`` (four ports) run ``tb_nt_classify``. The testbench acts as the ingress block with two-entry channel queues, as the buffer with an admission responder that refuses random copies, and as the register file. Its reference (``classify_ref_pkg``) is written from the interface reference and the rules above and follows every slot, so it predicts each pick, verdict, enqueue, descriptor, edit field, table answer and counter pulse exactly.
+``make test-classify`` (eight ports) and ``make test-classify_min`` (four ports) run ``tb_nt_classify``. The testbench acts as the ingress block with two-entry channel queues, as the buffer with an admission responder that refuses random copies, and as the register file. Its reference (``classify_ref_pkg``) is written from the interface reference and the rules above and follows every slot, so it predicts each pick, verdict, enqueue, descriptor, edit field, table answer and counter pulse exactly. Six in ten PTP requests place PTP octet 0 within 24 octets of the frame's end, so the correction field is cut in some of them, and the run fails unless one-step messages with the field whole and cut are both enqueued.
 
 The run has these parts, in order:
 

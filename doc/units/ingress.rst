@@ -72,7 +72,7 @@ Addresses and multibyte fields are in network order, so the first byte on the wi
    * - ``ptp_msg_type``, ``ptp_two_step``
      - messageType, and bit 1 of the first flagField octet
    * - ``ptp_offset``
-     - byte offset of the PTP header from the first byte of the destination address
+     - byte offset of the PTP header from the first byte of the destination address, set with ``ptp`` and valid while ``ptp`` is set even in a ``truncated`` frame
    * - ``ptp_trailer``
      - PTP over UDP whose UDP length is the PTP messageLength plus 10, so the two octets after the message are the last two of the UDP payload
    * - ``truncated``
@@ -246,7 +246,7 @@ Verification
      - What it checks
    * - parser
      - ``make test-parser``
-     - every field of the parse record against scapy's dissection of 242 frames and 984 frames cut short at every length, each sent back to back, with random gaps, and with random gaps and resets inside frames
+     - every field of the parse record against scapy's dissection of 242 frames and 984 frames cut short at every length, and ``ptp_offset`` in copies of each whole PTP frame cut 0, 7, 8 and 15 octets after PTP octet 0, each sent back to back, with random gaps, and with random gaps and resets inside frames
    * - ingress
      - ``make test-ingress``, ``make test-ingress_min``
      - every request of 17 (or 9) channels with random frames, runts, gaps and arbiter picks, its exact cycle and ``arrival``, with a reset in mid-traffic; picks are rare in every other phase of 2,000 cycles, so the queues fill, and a full queue is always picked from before it could be written

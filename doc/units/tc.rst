@@ -54,7 +54,7 @@ E is ``start_elapsed`` in cycle c, which is the elapsed count of cycle c + 4. ``
 
 The trailer adjustment is the ones' complement sum of the four old words and the complements of the four new words, folded to 16 bits over the two cycles after the correction's first beat leaves. A trailer is only adjusted when ``messageLength`` is 44 or more, so it is at least four beats behind the correction field and the sum is ready. ``messageLength`` is read from the frame as its beat leaves, and the trailer position is formed a cycle later, at least four beats before the trailer.
 
-The plan flags (correct, zero the checksum, adjust the trailer) are set at the start and cleared when the MAC takes the ``eop`` beat. ``meta`` is passed from the egress stream unregistered, because the egress stream holds a frame's ``meta`` over all its beats and the MAC reads it only in its start cycle. Directed host frames (``edit.no_edit``) are passed unchanged. ``edit.ptp_event`` is set by the classification pipeline for a PTP message of type 0 to 3 with ``twoStepFlag`` clear, over Ethernet or UDP port 319. ``edit.ptp_offset`` is moved by the VLAN editor (plus or minus 4) and by the R-TAG stage (plus or minus 6, following the length), so it is the offset in the frame as sent. The R-TAG stage looks behind a third tag when the editor pushed one, so it finds every R-TAG that the parser flagged and the length and offset follow the frame it sends.
+The plan flags (correct, zero the checksum, adjust the trailer) are set at the start and cleared when the MAC takes the ``eop`` beat. ``meta`` is passed from the egress stream unregistered, because the egress stream holds a frame's ``meta`` over all its beats and the MAC reads it only in its start cycle. Directed host frames (``edit.no_edit``) are passed unchanged. ``edit.ptp_event`` is set by the classification pipeline for a PTP message of type 0 to 3 with ``twoStepFlag`` clear, over Ethernet or UDP port 319, in a frame that reaches the end of the correction field (P + 16 octets or more). The stage checks ``meta.length`` against ``edit.ptp_offset`` at the start as well, and a shorter frame is sent unchanged, its checksum included, and is not counted. ``edit.ptp_offset`` is moved by the VLAN editor (plus or minus 4) and by the R-TAG stage (plus or minus 6, following the length), so it is the offset in the frame as sent. The R-TAG stage looks behind a third tag when the editor pushed one, so it finds every R-TAG that the parser flagged and the length and offset follow the frame it sends.
 
 Stream timing
 =============
@@ -82,9 +82,9 @@ Two combinational paths come with the stage, and ``make synth`` times them only 
 Checks
 ======
 
-``nt_tc_patch_check`` is bound to every stage. It asserts that at most one beat is inside the stage, that no beat passes the stage without entering its register, that a ``sop`` beat enters only with the MAC's start, that a waiting output beat holds, that every beat leaves with its ``keep``, ``sop``, ``eop`` and ``err`` and in frame order, that no octet changes outside the correction field, the two octets before the PTP message and the trailer of a frame the stage may correct, that the plan lives only inside a frame, and that ``no_update`` follows a start.
+``nt_tc_patch_check`` is bound to every stage. It asserts that at most one beat is inside the stage, that no beat passes the stage without entering its register, that a ``sop`` beat enters only with the MAC's start, that a waiting output beat holds, that every beat leaves with its ``keep``, ``sop``, ``eop`` and ``err`` and in frame order, that no octet changes outside the correction field, the two octets before the PTP message and the trailer of a frame the stage may correct (one that reaches the end of its correction field), that the plan lives only inside a frame, and that ``no_update`` follows a start.
 
-The unit test is ``make test-tc_patch`` (also under ``SIM=verilator``). It runs 1,500 random frames through each of two stages. The first feeds a model MAC that starts only when a random permit allows and pauses at random inside frames, with a source that pauses after a beat. The second feeds a transmit MAC with random holds, whose line output is decoded, so E is taken from the cycle in which the start character is on the line and both start lanes are met, and every FCS is checked against zlib's CRC-32. The frames carry every message type, general messages, two-step messages, UDP port 320, directed host frames, PTP over Ethernet, IPv4 with 0 to 2 option words and IPv6 with and without a hop-by-hop header, 0 to 2 VLAN tags and an optional R-TAG, even and odd message lengths, and corrections chosen to carry through all 64 bits, wrap and be negative. A quarter of the frames has a shim of odd length after the ethertype, which no real header makes, so every field also meets every lane. The elapsed count of the line path starts near its wrap, and offsets are random per cycle including both ends of the signed range. The last 100 frames meet the first stage with a fixed elapsed count and no offset, and their corrections and ingress counts are chosen so that the trailer sum needs its second fold, which random values almost never do. The expected frame comes from a reference written from the interface reference that works on octets and reduces the trailer modulo 0xFFFF, and every UDP datagram sent is summed again, pseudo-header included. The test fails unless every case has been met.
+The unit test is ``make test-tc_patch`` (also under ``SIM=verilator``). It runs 1,500 random frames through each of two stages. The first feeds a model MAC that starts only when a random permit allows and pauses at random inside frames, with a source that pauses after a beat. The second feeds a transmit MAC with random holds, whose line output is decoded, so E is taken from the cycle in which the start character is on the line and both start lanes are met, and every FCS is checked against zlib's CRC-32. The frames carry every message type, general messages, two-step messages, UDP port 320, directed host frames, PTP over Ethernet, IPv4 with 0 to 2 option words and IPv6 with and without a hop-by-hop header, 0 to 2 VLAN tags and an optional R-TAG, even and odd message lengths, a tenth of the frames cut before the end of the correction field (among them an untagged IPv4 Sync with 16 octets of options cut at 60 octets), and corrections chosen to carry through all 64 bits, wrap and be negative. A quarter of the frames has a shim of odd length after the ethertype, which no real header makes, so every field also meets every lane. The elapsed count of the line path starts near its wrap, and offsets are random per cycle including both ends of the signed range. The last 100 frames meet the first stage with a fixed elapsed count and no offset, and their corrections and ingress counts are chosen so that the trailer sum needs its second fold, which random values almost never do. The expected frame comes from a reference written from the interface reference that works on octets and reduces the trailer modulo 0xFFFF, and every UDP datagram sent is summed again, pseudo-header included. The test fails unless every case has been met.
 
 .. list-table::
    :header-rows: 1

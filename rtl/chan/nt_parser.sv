@@ -353,6 +353,7 @@ module nt_parser
           end
         end
         ETH_TYPE_PTP: begin
+          parse_upd.ptp_offset = l2_l3_offset[LEN_W-1:0];
           cursor_kind_d = CURSOR_PTP;
           unit_arm[UNIT_CURSOR] = 1'b1;
           unit_offset[UNIT_CURSOR] = l2_l3_offset;
@@ -457,6 +458,7 @@ module nt_parser
               || parse_upd.l4_dport == UDP_PORT_PTP_GENERAL) begin
             parse_upd.ptp = 1'b1;
             parse_upd.ptp_udp = 1'b1;
+            parse_upd.ptp_offset = LEN_W'(cursor_offset + OFFSET_W'(8));
             cursor_kind_d = CURSOR_PTP;
             unit_arm[UNIT_CURSOR] = 1'b1;
             unit_offset[UNIT_CURSOR] = cursor_offset + OFFSET_W'(8);
@@ -467,7 +469,6 @@ module nt_parser
         CURSOR_PTP: begin
           parse_upd.ptp_msg_type = cursor_field[0][3:0];
           parse_upd.ptp_two_step = cursor_field[6][1];
-          parse_upd.ptp_offset = cursor_offset[LEN_W-1:0];
           parse_upd.ptp_trailer = parse_q.ptp_udp
               && ({cursor_field[2], cursor_field[3]} == trailer_message_length);
 

@@ -13,6 +13,7 @@ module nt_tc_bind;
       .in_event     (in.meta.edit.ptp_event),
       .in_no_edit   (in.meta.edit.no_edit),
       .in_ptp_offset(in.meta.edit.ptp_offset),
+      .in_length    (in.meta.length),
       .out_valid    (out.valid),
       .out_ready    (out.ready),
       .out_data     (out.data),

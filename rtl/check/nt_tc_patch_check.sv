@@ -13,6 +13,7 @@ module nt_tc_patch_check
     input logic                    in_event,
     input logic                    in_no_edit,
     input logic        [LEN_W-1:0] in_ptp_offset,
+    input logic        [LEN_W-1:0] in_length,
     input logic                    out_valid,
     input logic                    out_ready,
     input logic             [63:0] out_data,
@@ -79,7 +80,8 @@ module nt_tc_patch_check
       copy_err  <= in_err;
       copy_pos  <= next_pos;
       if (in_sop) begin
-        frame_edit <= in_event && !in_no_edit;
+        frame_edit <= in_event && !in_no_edit
+            && (LEN_W + 1)'(in_length) >= (LEN_W + 1)'(in_ptp_offset) + (LEN_W + 1)'(16);
         ptp_pos <= POS_W'(in_ptp_offset);
         message_length <= '0;
         length_known <= 1'b0;

@@ -37,6 +37,8 @@ module nt_classify
 
   localparam int REC_W = $bits(pipe_rec_t);
   localparam int DECISION_W = $bits(decision_t);
+  // frame octets from PTP octet 0 to the end of the correction field
+  localparam int PTP_CORRECTION_END = 16;
 
   typedef struct packed {
     pipe_rec_t  rec;
@@ -253,6 +255,10 @@ module nt_classify
     c1_rec.pcp = frame_pcp;
     c1_rec.dei = frame_dei;
     c1_rec.stream_bypass = s1_bypass;
+    // only a frame that holds the whole correction field is corrected, checked here to keep the
+    // compare off the pick path
+    c1_rec.ptp_event = s1.rec.ptp_event && (LEN_W + 1)'(s1.rec.length)
+        >= (LEN_W + 1)'(s1.rec.ptp_offset) + (LEN_W + 1)'(PTP_CORRECTION_END);
   end
 
   // cycles 2 and 3: table reads

@@ -20,6 +20,7 @@ module nt_tc_patch
   localparam int HIGH_W = SCALED_W - HALF_W;
   localparam int WINDOW = 16;
   localparam logic [15:0] MIN_MESSAGE = 16'd44;
+  localparam int CORRECTION_END = 16;
 
   typedef logic [7:0][7:0] beat_t;
   typedef logic [WINDOW-1:0][7:0] window_t;
@@ -40,6 +41,7 @@ module nt_tc_patch
 
   // frame plan, fixed at the start
   logic                     one_step;
+  logic                     field_in_frame;
   logic                     ipv6_bare;
   logic                     correct;
   logic                     zero_checksum;
@@ -218,8 +220,10 @@ module nt_tc_patch
     end
   end
 
-  // plan of the frame
-  assign one_step = in.meta.edit.ptp_event && !in.meta.edit.no_edit;
+  // plan of the frame, none for a frame cut before the end of its correction field
+  assign field_in_frame = (LEN_W + 1)'(in.meta.length)
+      >= (LEN_W + 1)'(in.meta.edit.ptp_offset) + (LEN_W + 1)'(CORRECTION_END);
+  assign one_step = in.meta.edit.ptp_event && !in.meta.edit.no_edit && field_in_frame;
   assign ipv6_bare = in.meta.edit.ptp_ipv6 && !in.meta.edit.ptp_trailer;
 
   always_ff @(posedge clk) begin

@@ -215,7 +215,14 @@ module tb_nt_classify #(
     r.parse.ptp_msg_type = 4'($urandom());
     r.parse.ptp_udp = r.parse.ptp && 1'($urandom());
     r.parse.ipv6 = 1'($urandom());
-    r.parse.ptp_offset = LEN_W'($urandom());
+    r.parse.ptp_two_step = $urandom_range(99) < 10;
+    r.parse.l4_dport = $urandom_range(99) < 80 ? 16'd319 : 16'd320;
+    // PTP octet 0 often near the end of the frame, so the correction field is cut at times
+    if ($urandom_range(99) < 60) begin
+      r.parse.ptp_offset = r.status.length - LEN_W'($urandom_range(24, 0));
+    end else begin
+      r.parse.ptp_offset = LEN_W'($urandom());
+    end
     if (channel == HOST_CHANNEL && $urandom_range(99) < 40) begin
       r.host.directed = port_mask_t'($urandom());
       r.host.class_valid = 1'($urandom());
@@ -247,6 +254,16 @@ module tb_nt_classify #(
     end
     return best;
   endfunction
+
+  // a one-step event message whose frame holds the whole correction field
+  function automatic bit ptp_event(parse_t parse, logic [LEN_W-1:0] length);
+    return parse.ptp && parse.ptp_msg_type < 4 && !parse.ptp_two_step
+        && (!parse.ptp_udp || parse.l4_dport == 16'd319)
+        && int'(parse.ptp_offset) + 16 <= int'(length);
+  endfunction
+
+  int seen_ptp_cut = 0;
+  int seen_ptp_whole = 0;
 
   task automatic fail(string text);
     errors++;
@@ -302,6 +319,18 @@ module tb_nt_classify #(
              enq.desc.edit.host_reason,
              e.host_reason
              ));
+      if (enq.desc.edit.ptp_event != ptp_event(p.req.parse, p.req.status.length) ||
+          enq.desc.edit.ptp_udp != p.req.parse.ptp_udp ||
+          enq.desc.edit.ptp_ipv6 != (p.req.parse.ptp_udp && p.req.parse.ipv6) ||
+          enq.desc.edit.ptp_offset != p.req.parse.ptp_offset ||
+          enq.desc.edit.ptp_trailer != p.req.parse.ptp_trailer)
+        fail($sformatf("PTP edit fields differ: event %0b/%0b offset %0d length %0d",
+                       enq.desc.edit.ptp_event, ptp_event(p.req.parse, p.req.status.length),
+                       p.req.parse.ptp_offset, p.req.status.length));
+      if (p.req.parse.ptp && p.req.parse.ptp_msg_type < 4 && !p.req.parse.ptp_two_step) begin
+        if (int'(p.req.parse.ptp_offset) + 16 > int'(p.req.status.length)) seen_ptp_cut++;
+        else seen_ptp_whole++;
+      end
     end
     if (e.count_vlan) cnt_exp[p.req.port][CNT_DROP_VLAN]++;
     if (e.count_nobuf) cnt_exp[p.req.port][CNT_DROP_NO_BUFFER]++;
@@ -842,7 +871,10 @@ module tb_nt_classify #(
     $display("drops: rx %0d nobuf %0d vlan %0d no-dest %0d admission %0d", reasons[DROP_RX_ERROR],
              reasons[DROP_NO_BUFFER], reasons[DROP_VLAN], reasons[DROP_NO_DEST],
              reasons[DROP_ADMISSION]);
+    $display("one-step PTP enqueued: correction field whole %0d, cut %0d", seen_ptp_whole,
+             seen_ptp_cut);
     if (max_wait > WAIT_BOUND) fail("a request waited over the bound");
+    if (seen_ptp_cut == 0 || seen_ptp_whole == 0) fail("a PTP case was never reached");
     if (aged_picks == 0 || model.moves == 0 || reasons[DROP_VLAN] == 0 ||
         reasons[DROP_ADMISSION] == 0)
       fail("a case was never reached");

@@ -1,7 +1,7 @@
 module tb_nt_parser;
   import nt_pkg::*;
 
-  localparam int MAX_FRAMES = 2048;
+  localparam int MAX_FRAMES = 4096;
   localparam int MAX_BYTES = 512;
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int NUM_MODES = 3;
@@ -67,6 +67,7 @@ module tb_nt_parser;
   logic   [7:0] frame_bytes [MAX_FRAMES] [MAX_BYTES];
   parse_t       frame_expect[MAX_FRAMES];
   logic   [7:0] frame_care  [MAX_FRAMES];
+  int           frame_place [MAX_FRAMES];
   int           num_frames;
 
   task automatic load_frames(input string path);
@@ -188,6 +189,32 @@ module tb_nt_parser;
     end
   endtask
 
+  // Copies of every whole PTP frame cut inside the first 16 octets of the message. Each is
+  // truncated, and ptp_offset must still give PTP octet 0.
+  task automatic add_cut_frames();
+    int loaded;
+    int cuts[4] = '{0, 7, 8, 15};
+    loaded = num_frames;
+    for (int index = 0; index < MAX_FRAMES; index++) frame_place[index] = -1;
+    for (int index = 0; index < loaded; index++) begin
+      parse_t want;
+      want = frame_expect[index];
+      if (want.ptp && !want.truncated) begin
+        foreach (cuts[k]) begin
+          if (num_frames == MAX_FRAMES) $fatal(1, "no room for the cut frames");
+          frame_name[num_frames] = $sformatf("%s_cut%0d", frame_name[index], cuts[k]);
+          frame_length[num_frames] = int'(want.ptp_offset) + cuts[k];
+          frame_bytes[num_frames] = frame_bytes[index];
+          frame_expect[num_frames] = want;
+          frame_expect[num_frames].truncated = 1'b1;
+          frame_care[num_frames] = frame_care[index] & ~(8'd1 << CARE_PTP);
+          frame_place[num_frames] = int'(want.ptp_offset);
+          num_frames++;
+        end
+      end
+    end
+  endtask
+
   // comparison
   int unsigned num_errors;
   int unsigned num_checked;
@@ -257,6 +284,9 @@ module tb_nt_parser;
       `CHECK_FIELD(ecpri)
       `CHECK_FIELD(ptp)
       `CHECK_FIELD(ptp_udp)
+    end
+    if (frame_place[index] >= 0 && got.ptp_offset != LEN_W'(frame_place[index])) begin
+      mismatch(index, "ptp_offset", 128'(got.ptp_offset), 128'(frame_place[index]));
     end
     if (care[CARE_PTP] && want.ptp) begin
       `CHECK_FIELD(ptp_msg_type)
@@ -365,6 +395,7 @@ module tb_nt_parser;
       frames_path = "dv/tests/cases/parser/parser_frames.txt";
     end
     load_frames(frames_path);
+    add_cut_frames();
 
     rst_n = 1'b0;
     idle();

@@ -63,6 +63,8 @@ module tb_nt_tc_patch;
   int     seen_back_to_back = 0;
   int     seen_odd_place = 0;
   int     seen_second_fold = 0;
+  int     seen_cut [4] = '{default: 0};
+  int     seen_cut_checksum = 0;
 
   // streams
   nt_stream_if in_stream[PATHS] ();
@@ -239,7 +241,10 @@ module tb_nt_tc_patch;
     return (total & 32'hFFFF) + (total >> 16) > 32'hFFFF;
   endfunction
 
-  function automatic frame_c make_frame(input bit fold);
+  // a cut frame ends before the end of its correction field, and the directed one is an
+  // untagged IPv4 Sync with 16 octets of options cut at 60 octets, PTP octet 0 at 58
+  function automatic frame_c make_frame(input bit fold, input bit cut = 0,
+                                        input bit directed = 0);
     frame_c frame = new;
     logic [47:0] ingress;
     longint unsigned correction;
@@ -257,7 +262,7 @@ module tb_nt_tc_patch;
     edit_t edit;
 
     for (int octet = 0; octet < 12; octet++) data.push_back(8'($urandom()));
-    frame.tags = $urandom_range(0, 2);
+    frame.tags = directed ? 0 : $urandom_range(0, 2);
     for (int tag = 0; tag < frame.tags; tag++) begin
       int tpid = (frame.tags == 2 && tag == 0) ? 32'h88A8 : 32'h8100;
       data.push_back(8'(tpid >> 8));
@@ -265,7 +270,7 @@ module tb_nt_tc_patch;
       data.push_back(8'($urandom()));
       data.push_back(8'($urandom()));
     end
-    frame.rtag = $urandom_range(0, 3) == 0;
+    frame.rtag = !directed && $urandom_range(0, 3) == 0;
     if (frame.rtag) begin
       data.push_back(8'hF1);
       data.push_back(8'hC1);
@@ -286,19 +291,31 @@ module tb_nt_tc_patch;
       two_step = 0;
       event_port = 1;
     end
+    if (cut || directed) begin
+      edit.no_edit = 0;
+      frame.encap = encap_e'($urandom_range(1, 3));
+      message_type = $urandom_range(0, 3);
+      two_step = 0;
+      event_port = 1;
+    end
+    if (directed) begin
+      frame.encap = ENCAP_IPV4;
+      message_type = 0;
+    end
     case ($urandom_range(0, 5))
       0: message_length = 54;
       1: message_length = 44 + 2 * $urandom_range(0, 40);
       2: message_length = 45 + 2 * $urandom_range(0, 8);
       default: message_length = 44;
     endcase
-    trailer = fold || $urandom_range(0, 2) != 0;
+    if (directed) message_length = 44;
+    trailer = !directed && (fold || $urandom_range(0, 2) != 0);
     udp_extra = trailer ? 2 : ($urandom_range(0, 1) == 0 ? 0 : 4);
     udp_length = 8 + message_length + udp_extra;
 
     // Every real header has an even length. An odd shim after the ethertype puts the fields at
     // odd offsets, which the stage must handle as well, so every lane of every field is met.
-    shim = $urandom_range(0, 3) == 0 ? 2 * $urandom_range(0, 3) + 1 : 0;
+    shim = !directed && $urandom_range(0, 3) == 0 ? 2 * $urandom_range(0, 3) + 1 : 0;
 
     case (frame.encap)
       ENCAP_NONE: begin
@@ -313,7 +330,7 @@ module tb_nt_tc_patch;
         ptp_pos = data.size();
       end
       ENCAP_IPV4: begin
-        int ihl = $urandom_range(5, 7);
+        int ihl = directed ? 9 : $urandom_range(5, 7);
         data.push_back(8'h08);
         data.push_back(8'h00);
         repeat (shim) data.push_back(8'($urandom()));
@@ -388,13 +405,20 @@ module tb_nt_tc_patch;
           default: data.push_back(8'($urandom()));
         endcase
       end
-      if (frame.encap == ENCAP_IPV6 || $urandom_range(0, 4) != 0) begin
+      if (frame.encap == ENCAP_IPV6 || directed || $urandom_range(0, 4) != 0) begin
         int unsigned sum = udp_sum(data, frame);
         int checksum = int'(16'(~sum));
         put16(data, frame.udp_pos + 6, checksum == 0 ? 32'hFFFF : checksum);
       end
     end
     while (data.size() < MIN_FRAME || $urandom_range(0, 9) == 0) data.push_back(8'($urandom()));
+    if (directed) begin
+      data = data[0:MIN_FRAME-1];
+    end else if (cut) begin
+      int length = ptp_pos + $urandom_range(0, 15);
+      if (length < MIN_FRAME) length = MIN_FRAME;
+      if (length < data.size()) data = data[0:length-1];
+    end
 
     edit.ptp_event = frame.encap != ENCAP_NONE && message_type < 4 && !two_step
         && (frame.encap == ENCAP_ETHERNET || event_port);
@@ -423,7 +447,7 @@ module tb_nt_tc_patch;
     longint unsigned new_value;
 
     counted = 0;
-    if (!edit.ptp_event || edit.no_edit) return data;
+    if (!edit.ptp_event || edit.no_edit || ptp_pos + 16 > data.size()) return data;
     if (edit.ptp_ipv6 && !edit.ptp_trailer) begin
       counted = 1;
       return data;
@@ -476,6 +500,14 @@ module tb_nt_tc_patch;
     if (frame.data[ptp_pos+6][1]) seen_two_step++;
     if (edit.no_edit) seen_directed++;
     if (!edit.ptp_event || edit.no_edit) return;
+    if (ptp_pos + 16 > frame.data.size()) begin
+      seen_cut[frame.encap]++;
+      if (frame.encap == ENCAP_IPV4 && !edit.ptp_trailer && ptp_pos - 2 < frame.data.size()
+          && get16(frame.data, ptp_pos - 2) != 0) begin
+        seen_cut_checksum++;
+      end
+      return;
+    end
     if (edit.ptp_udp && edit.ptp_trailer && frame.data[ptp_pos+3][0]) seen_odd_length++;
     if (ptp_pos % 8 == 1) seen_odd_place++;
     if (frame.encap == ENCAP_IPV4) begin
@@ -500,6 +532,7 @@ module tb_nt_tc_patch;
   // independent check of every UDP datagram sent
   function automatic void check_udp(input frame_c frame, input bytes_t sent, input int index);
     if (frame.encap != ENCAP_IPV4 && frame.encap != ENCAP_IPV6) return;
+    if (frame.udp_pos + get16(frame.data, frame.udp_pos + 4) > frame.data.size()) return;
     if (frame.encap == ENCAP_IPV4 && get16(sent, frame.udp_pos + 6) == 0) return;
     if (udp_sum(sent, frame) != 32'hFFFF) begin
       $display("frame %0d: UDP checksum of the datagram sent fails (sum %04x)", index,
@@ -794,7 +827,9 @@ module tb_nt_tc_patch;
   initial begin
     errors = 0;
     for (int index = 0; index < FRAMES; index++) begin
-      frames[index] = make_frame(index >= FRAMES - FOLD_FRAMES);
+      frames[index] = make_frame(index >= FRAMES - FOLD_FRAMES,
+                                 index < FRAMES - FOLD_FRAMES && $urandom_range(0, 9) == 0,
+                                 index == 1);
     end
     line_base = 48'hFFFF_FFFF_FFFF - 48'($urandom_range(0, 1 << 24));
     line_step = 48'h2_8F5C + 48'($urandom_range(0, 255));
@@ -830,6 +865,9 @@ module tb_nt_tc_patch;
     require(seen_back_to_back > 0, "back-to-back starts");
     require(seen_odd_place > 0, "PTP message at an odd offset");
     require(seen_second_fold > 0, "trailer sum folded twice");
+    require(seen_cut[ENCAP_IPV4] > 0, "IPv4 cut before the end of its correction field");
+    require(seen_cut[ENCAP_IPV6] > 0, "IPv6 cut before the end of its correction field");
+    require(seen_cut_checksum > 0, "cut IPv4 without trailer and with a checksum");
     $display("frames %0d a path; lane 0 and 4 starts %0d and %0d", FRAMES, seen_lane[0],
              seen_lane[1]);
     $display("IPv4 trailer %0d, zero checksum %0d, no trailer %0d; IPv6 trailer %0d, no trailer %0d",
@@ -838,6 +876,8 @@ module tb_nt_tc_patch;
     $display("odd length %0d, full carries %0d, negative %0d, wraps %0d, back to back %0d",
              seen_odd_length, seen_long_carry, seen_negative, seen_wrap, seen_back_to_back);
     $display("trailer sums folded twice %0d", seen_second_fold);
+    $display("cut before the end of the correction field: IPv4 %0d, IPv6 %0d, checksum kept %0d",
+             seen_cut[ENCAP_IPV4], seen_cut[ENCAP_IPV6], seen_cut_checksum);
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS");
     $finish;
