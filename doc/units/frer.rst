@@ -81,6 +81,7 @@ Verification
 ``make test-frer`` (history 32) and ``make test-frer_min`` (history 2) run ``tb_nt_frer`` against ``frer_ref_pkg``, a model of the algorithms written from the interface reference. The model is applied in slot order and predicts the discard and sequence number of every frame, every command answer, and every counter row. Reset timeouts are predicted only where they are certain; the model counts any frame in the window of one scan around a reset as an error of the stimulus. The cases are:
 
 * vector and match recovery at history lengths 2 and 32 (2 only in the minimum build), with duplicates, out-of-order, rogue and tagless frames, and take-no-sequence,
+* match functions at history lengths 8, 26 and 30 read in both roles after their ``TakeAny`` pass, whose history must read 0,
 * two copies of each number from two ports hitting one function in back-to-back cycles,
 * two frames of one function at every distance from 1 to 8 cycles,
 * review case S1: the first copy of each number discarded by the meter, the second passed,

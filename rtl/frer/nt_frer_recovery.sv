@@ -381,7 +381,7 @@ module nt_frer_recovery
           advance = commit_enable;
           next_state.take_any = 1'b0;
           next_state.recov = s12.seq;
-          next_state.history = s12_mask;
+          next_state.history = s12_cfg.match ? '0 : s12_mask;
         end else if (s12_cfg.match) begin
           duplicate = delta.zero;
           commit_pass = !delta.zero;

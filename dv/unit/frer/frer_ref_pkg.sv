@@ -141,7 +141,9 @@ package frer_ref_pkg;
         s.take_any = 0;
         s.recov = seq;
         s.seen = '0;
-        for (int b = 0; b < len; b++) s.seen[b] = 1;
+        if (!cfg[f].match) begin
+          for (int b = 0; b < len; b++) s.seen[b] = 1;
+        end
       end else if (cfg[f].match) begin
         pass = d != 0;
         duplicate = d == 0;

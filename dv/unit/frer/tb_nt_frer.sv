@@ -445,6 +445,24 @@ module tb_nt_frer #(
     read_state(f + 1, 0);
   endtask
 
+  // a match function in both roles after its TakeAny pass, at the history lengths that fit
+  task automatic match_history_case(int f);
+    ref_frame_t fr;
+    int lengths[3] = '{8, 26, 30};
+    for (int k = 0; k < 3; k++) begin
+      if (lengths[k] <= FRER_HISTORY) begin
+        configure(f + k, 1, lengths[k]);
+        fr = seq_frame(f + k, 4000 + k);
+        fr.indiv_valid = 1;
+        fr.indiv = f + k;
+        send(fr);
+        read_state(f + k, 0);
+        read_state(f + k, 1);
+      end
+    end
+    drain();
+  endtask
+
   // copies of each number from two ports, alternately first, hitting one function back to back
   task automatic back_to_back_case(int f, bit match);
     configure(f, match, FRER_HISTORY);
@@ -802,6 +820,8 @@ module tb_nt_frer #(
       algorithm_case(16, 1, FRER_HISTORY);
     end
     compare_counters("algorithms");
+    match_history_case(80);
+    compare_counters("match history");
     back_to_back_case(20, 0);
     back_to_back_case(21, 1);
     s1_case(22);
