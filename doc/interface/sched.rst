@@ -55,7 +55,13 @@ A class whose gate is open is eligible only if its head frame completes before t
 
 ``D(L) = ceil((L + 22) * 82 / 256)``
 
-where ``L`` is the frame length as stored (without FCS). The 22 bytes cover the FCS, the preamble with its start delimiter, one VLAN tag push and one R-TAG, and 82/256 ns a byte is the 25 Gb/s byte time (0.32 ns) rounded up. The class is eligible when ``D(L) <= G - t`` at the cycle's time ``t``.
+where ``L`` is the frame length as stored (without FCS). The 22 bytes cover the FCS, the preamble with its start delimiter, one VLAN tag push and one R-TAG, and 82/256 ns a byte is the 25 Gb/s byte time (0.32 ns) rounded up. A picked frame reaches its MAC 7 cycles (17.92 ns) after the pick at the earliest, and its start permit is tested there (see `Start of a frame`_), so the test at the pick covers that lead as 18 ns. The class is eligible when
+
+``S(L) = D(L) + 18 <= G - t``
+
+at the pick cycle's time ``t``. A frame that passes this test and is offered 7 cycles later passes the start permit, because its length as it leaves is at most ``L + 10`` bytes. The test holds for a time increment of up to 18/7 ns a cycle.
+
+A window is sized for a frame from ``S(L)``. A gate event takes effect up to 2 ns after its instant, so a frame of length ``L`` that waits while its gate opens, with its MAC idle, is sent in a window of ``W`` ns (from the opening to the close ``G``) when ``D(L) + 20 <= W``. In a window of 300 ns, frames of up to 852 bytes are sent, and longer frames are not picked.
 
 ``G`` is the earliest of three times:
 
@@ -68,11 +74,11 @@ The run values are derived once when a list is installed, never per frame. The c
 Start of a frame
 ----------------
 
-The test is repeated when the MAC starts the frame, because a frame can wait for the other MAC of its port after selection. A MAC may start a frame only in a cycle in which the scheduler's start permit for that MAC is asserted. The permit is asserted when the class of the offered sop beat has its gate open and ``ceil((M + 12) * 82 / 256) <= G - t``, where ``M`` is ``length`` in the sop beat's ``meta`` (the frame as it leaves, without FCS) and 12 bytes cover the FCS, preamble and delimiter.
+The test is repeated when the MAC starts the frame, because a frame can wait after selection for the frame ahead of it on its MAC, or for the other MAC of its port. A MAC may start a frame only in a cycle in which the scheduler's start permit for that MAC is asserted. The permit is asserted when the class of the offered sop beat has its gate open and ``ceil((M + 12) * 82 / 256) <= G - t``, where ``M`` is ``length`` in the sop beat's ``meta`` (the frame as it leaves, without FCS) and 12 bytes cover the FCS, preamble and delimiter.
 
 A frame whose permit is low while it is offered is not started and does not hold its MAC. It goes back to the head of its class queue, ahead of the frames of its class enqueued after it, with its buffer cells and its other copies unchanged, and it is picked again by the rules of the egress scheduling section once its class is eligible. Its MAC picks again as though it had not been picked, so a frame of another eligible class waiting on that MAC starts on ``gmii_txd`` no later than 24 cycles after the later of two cycles: the first cycle whose time fails the permit of the returned frame, and the cycle of the terminate character of the frame on the line, whichever MAC sent it. A returned frame keeps its place in the order of its class, so it leaves ahead of every later frame of its class in the class's next window with room for it.
 
-With the transmitter idle, a frame waiting in a queue whose gate opens in cycle ``t`` is offered to its MAC with the permit asserted in cycle ``t + 7``, which on an idle line is the MAC's start decision. The permit reaches the MAC as ``start_ok`` of the transmit stream.
+With the transmitter idle, a frame waiting in a queue whose gate opens in cycle ``t`` and whose class is eligible in that cycle is offered to its MAC with the permit asserted in cycle ``t + 7``, which on an idle line is the MAC's start decision. A frame picked with its MAC idle is therefore sent in its window and never returned, except when the preemptable MAC of the port takes the line before it (an express frame waits for the cut of the preemptable frame, and a preemptable frame for the end of the express frame) or a write that sets ``GATE_ENABLE`` takes effect between the pick and the start. A swap or a replacement is placed at least 2,048 ns ahead, so its close is part of ``G`` at the pick. A frame picked while the frame ahead of it on its MAC is still being sent is offered when that frame ends, and if its permit then fails it goes back once, because its next pick finds the MAC idle. The permit reaches the MAC as ``start_ok`` of the transmit stream.
 
 Credit-based shaper
 -------------------

@@ -65,14 +65,14 @@ module nt_egress_desc_free_formal
     end
   end
 
-  // an index handed out is free, the count is exact, and four free indices always give one
+  // an index handed out is free, the count is exact, and a free index can always be handed out
   always @(posedge clk) begin
     if (rst_n) begin
       if (alloc_ok) begin
         assert (!held_q[alloc_index]);
       end
       assert (free_count == COUNT_W'(DESC_PER_PORT) - held_count_q);
-      if (free_count >= COUNT_W'(4)) begin
+      if (free_count != '0) begin
         assert (alloc_ok);
       end
     end

@@ -159,8 +159,8 @@ module nt_egress_queue_check
   assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> !listed[release_index])
   else $error("descriptor %0d freed while in its class", release_index);
 
-  four_free_give_one :
-  assert property (@(posedge clk) disable iff (!rst_n) free_count >= COUNT_W'(4) |-> alloc_ok)
+  free_gives_one :
+  assert property (@(posedge clk) disable iff (!rst_n) free_count != '0 |-> alloc_ok)
   else $error("no descriptor to hand out with %0d free", free_count);
 
 endmodule

@@ -35,19 +35,26 @@ module nt_egress_desc_free
   logic [             1:0] stash_count;
   logic                    stash_pop;
   logic                    direct;
+  logic                    bypass;
+  logic                    read_kept;
   logic [             1:0] stash_after_pop;
 
+  // An index read from the RAM is handed out as it lands while the stash is empty, so every
+  // free index counted can be allocated.
   assign stash_pop = alloc && !fresh_left && stash_count != '0;
+  assign bypass = alloc && !fresh_left && stash_count == '0 && ram_read_pending;
+  assign read_kept = ram_read_pending && !bypass;
   assign stash_after_pop = stash_count - 2'(stash_pop);
 
   // a freed index skips the RAM while the RAM is empty and the stash has room
-  assign direct = release_valid && ram_count == '0 && !ram_read_pending
+  assign direct = release_valid && ram_count == '0 && !read_kept
       && stash_after_pop < 2'(STASH_DEPTH);
   assign ram_write = release_valid && !direct;
-  assign ram_read = ram_count != '0 && (stash_after_pop + 2'(ram_read_pending)) < 2'(STASH_DEPTH);
+  assign ram_read = ram_count != '0 && (stash_after_pop + 2'(read_kept)) < 2'(STASH_DEPTH);
 
-  assign alloc_ok = fresh_left || stash_count != '0;
-  assign alloc_index = fresh_left ? fresh_count[DESC_INDEX_W-1:0] : stash[0];
+  assign alloc_ok = fresh_left || stash_count != '0 || ram_read_pending;
+  assign alloc_index = fresh_left ? fresh_count[DESC_INDEX_W-1:0]
+      : (stash_count != '0 ? stash[0] : ram_read_data);
 
   nt_ram_1r1w #(
       .DEPTH(DESC_COUNT),
@@ -91,8 +98,8 @@ module nt_egress_desc_free
   logic [DESC_INDEX_W-1:0] stash_in;
   logic                    stash_push;
 
-  assign stash_push = direct || ram_read_pending;
-  assign stash_in   = ram_read_pending ? ram_read_data : release_index;
+  assign stash_push = direct || read_kept;
+  assign stash_in   = read_kept ? ram_read_data : release_index;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -72,7 +72,7 @@ module nt_egress_queue
 
   // the link of a frame also carries its successor's guard duration, so the new head's
   // duration is known in the cycle the head moves
-  assign enq_duration = wire_duration(enq_desc.length, SELECT_EXTRA_BYTES);
+  assign enq_duration = select_duration(enq_desc.length);
 
   nt_egress_desc_free #(
       .DESC_COUNT(DESC_COUNT)
@@ -87,7 +87,9 @@ module nt_egress_queue
       .free_count   (free_count)
   );
 
-  assign desc_avail = free_count >= COUNT_W'(4);
+  // The copy admitted in the cycle before arrives now and is not yet in the count, so an
+  // admission in this cycle needs a second free descriptor.
+  assign desc_avail = enq_valid ? free_count >= COUNT_W'(2) : free_count != '0;
 
   // descriptors and their links
   nt_ram_1r1w #(
@@ -211,7 +213,7 @@ module nt_egress_queue
   assign return_apply = return_valid && !pending;
 
   for (genvar k = 0; k < 2; k++) begin : g_return_duration
-    assign return_duration[k] = wire_duration(return_length[k], SELECT_EXTRA_BYTES);
+    assign return_duration[k] = select_duration(return_length[k]);
   end
 
   always_comb begin

@@ -24,6 +24,9 @@ package nt_sched_pkg;
   localparam logic [LEN_W-1:0] SELECT_EXTRA_BYTES = LEN_W'(22);
   localparam logic [LEN_W-1:0] START_EXTRA_BYTES = LEN_W'(12);
 
+  // a pick reaches its MAC's start permit 7 cycles (17.92 ns) later at the earliest
+  localparam int SELECT_LEAD_NS = 18;
+
   // credit charged at eop on top of the beats: FCS, preamble and the 12-byte gap
   localparam int EOP_CHARGE_BITS = 192;
 
@@ -81,6 +84,17 @@ package nt_sched_pkg;
     logic [LEN_W+7:0] scaled;
     bytes = {1'b0, length} + {1'b0, extra};
     scaled = ({7'd0, bytes} << 6) + ({7'd0, bytes} << 4) + ({7'd0, bytes} << 1) + (LEN_W + 8)'(255);
+    return DUR_W'(scaled >> 8);
+  endfunction
+
+  // wire_duration(length, SELECT_EXTRA_BYTES) + SELECT_LEAD_NS, the lead folded into the
+  // rounding constant so that no second adder follows
+  function automatic logic [DUR_W-1:0] select_duration(input logic [LEN_W-1:0] length);
+    logic [  LEN_W:0] bytes;
+    logic [LEN_W+7:0] scaled;
+    bytes = {1'b0, length} + {1'b0, SELECT_EXTRA_BYTES};
+    scaled = ({7'd0, bytes} << 6) + ({7'd0, bytes} << 4) + ({7'd0, bytes} << 1)
+        + (LEN_W + 8)'(255 + 256 * SELECT_LEAD_NS);
     return DUR_W'(scaled >> 8);
   endfunction
 

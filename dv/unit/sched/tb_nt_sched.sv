@@ -902,6 +902,80 @@ module tb_nt_sched;
     cfg.port[2].preemptable_classes = 8'h0F;
   endtask
 
+  // A 300 ns window of classes 5 and 2 in a cycle of 1,300 ns, with an idle line at every
+  // opening. A class 5 frame of the largest length the guard band gives for the window starts
+  // 7 cycles after the opening. A longer one, which fits the window by D(L) alone but not by the
+  // permit 7 cycles later, is never picked there, so it is never offered without its permit and
+  // the class 2 frame queued behind it starts 7 cycles after each opening.
+  localparam longint WINDOW_NS = 300;
+  localparam longint WINDOW_CYCLE_NS = 1_300;
+  localparam int WINDOW_FITS = 852;
+  localparam int WINDOW_LOOPS = 891;
+  localparam int WINDOW_OPENINGS = 3;
+
+  task automatic scenario_window();
+    list_c l = new_list(tau + 10_000, WINDOW_CYCLE_NS);
+    longint open_time;
+    longint open_cycle;
+    int unsigned refusals;
+    frame_c fits_frame;
+    frame_c long_frame;
+    frame_c short_frame;
+    cfg.port[1].preemptable_classes = 8'h00;
+    add_entry(l, 'h24, OP_SET, WINDOW_NS);
+    add_entry(l, 'h00, OP_SET, WINDOW_CYCLE_NS - WINDOW_NS);
+    install(1, l);
+    open_time = installs[1][$].start + WINDOW_CYCLE_NS;
+    wait_until(open_time - 500);
+
+    // the longest frame sized for the window
+    enqueue(1, 5, WINDOW_FITS);
+    fits_frame = frames[next_id];
+    wait_until(open_time);
+    open_cycle = cycle;
+    wait_cycles(200);
+    if (frames.exists(fits_frame.id) || fits_frame.start_cycle - open_cycle != OPEN_TO_START) begin
+      fail($sformatf("window: %0d-byte frame not started %0d cycles after the opening",
+                     WINDOW_FITS, OPEN_TO_START));
+    end
+
+    // a frame in the returned range, with a short frame of another class behind it
+    refusals = permit_refusals;
+    open_time += WINDOW_CYCLE_NS;
+    wait_until(open_time - 500);
+    enqueue(1, 5, WINDOW_LOOPS);
+    long_frame = frames[next_id];
+    for (int n = 0; n < WINDOW_OPENINGS; n++) begin
+      enqueue(1, 2, 60);
+      short_frame = frames[next_id];
+      wait_until(open_time);
+      open_cycle = cycle;
+      wait_until(open_time + WINDOW_NS + 100);
+      if (frames.exists(short_frame.id)
+          || short_frame.start_cycle - open_cycle != OPEN_TO_START) begin
+        fail($sformatf("window: opening %0d, class 2 frame not started %0d cycles after it", n,
+                       OPEN_TO_START));
+      end
+      open_time += WINDOW_CYCLE_NS;
+      wait_until(open_time - 500);
+    end
+    if (!frames.exists(long_frame.id)) fail("window: the long frame was sent in a short window");
+    if (permit_refusals != refusals) begin
+      fail($sformatf("window: %0d cycles of a sop offered without its permit",
+                     permit_refusals - refusals));
+    end
+    $display("window: %0d bytes sent 7 cycles after the opening, %0d bytes held over %0d openings with %0d permit refusals",
+             WINDOW_FITS, WINDOW_LOOPS, WINDOW_OPENINGS, permit_refusals - refusals);
+
+    // the long frame leaves under a list that keeps every class open
+    l = new_list(tau, WINDOW_CYCLE_NS);
+    add_entry(l, 'hFF, OP_SET, WINDOW_CYCLE_NS);
+    install(1, l);
+    drain(10_000);
+    if (frames.size() != 0) fail("window: frames left under an open list");
+    cfg.port[1].preemptable_classes = 8'h0F;
+  endtask
+
   // S2: offsets of -37 s and +37 s keep the rhythm, then the list starts again on the new time
   task automatic scenario_s2();
     list_c l = new_list(tau + 10_000, 3_000);
@@ -1288,6 +1362,7 @@ module tb_nt_sched;
     scenario_r1(1'b1);
     scenario_r1(1'b0);
     scenario_s3();
+    scenario_window();
     scenario_s2();
     scenario_s2_pending();
     scenario_admin_read();
