@@ -27,7 +27,7 @@ Testbench
    * - Watchdog
      - Every test has a cycle limit. A test that reaches it fails.
 
-Frames of one egress port are compared in order per traffic class, because the order across classes depends on transmit timing. Strict priority is checked separately on every test and every network port from the start cycles, by the rule of the egress scheduling section. Each MAC of a port picks its next frame once the frame ahead of it on that MAC has started, so a frame of a lower class of the same MAC may start ahead of a frame of a higher class enqueued in cycle t only when the frame before it on that MAC started by cycle t + 4, and on a port that was idle at the enqueue no lower frame may start more than 15 cycles after it. A class that was not eligible is not counted as passed: a shaped class, a class whose gate in the model closes between the enqueue and the lower frame's start plus the higher frame's own duration, and a preemptable class while the model's hold is in effect. A frame that arrives at a port while an older frame of its class is still expected there is reported as out of order. A frame that no queue expects, a frame left in the model at the end, an underrun, a wrong counter, a wrong prefix or timestamp, a malformed packet in ``tshark``, a missing ``tshark`` and a failed assertion each fail the test.
+Frames of one egress port are compared in order per traffic class, because the order across classes depends on transmit timing. Strict priority is checked separately on every test and every network port from the start cycles, by the rule of the egress scheduling section. Each MAC of a port picks its next frame once the frame ahead of it on that MAC has started, so a frame of a lower class of the same MAC may start ahead of a frame of a higher class enqueued in cycle t only when the frame before it on that MAC started by cycle t + 4, and on a port that was idle at the enqueue no lower frame may start more than 15 cycles after it. A class that was not eligible is not counted as passed: a shaped class, a class whose gate in the model closes between the enqueue and the lower frame's start plus the higher frame's own duration, and a preemptable class while the model's hold is in effect. A frame that arrives at a port while an older frame of its class is still expected there is reported as out of order. A frame that no queue expects, a frame left in the model at the end, an underrun, a wrong counter, a wrong prefix or timestamp, a malformed packet in ``tshark``, a missing ``tshark`` and a failed assertion each fail the test. A test that cuts a frame short on purpose names it to the scoreboard, and ``tshark`` must then report that frame, and only it, as malformed.
 
 Model readings
 ==============
@@ -122,6 +122,10 @@ Every test builds once per build and is selected by a plusarg. Each one starts f
      - Reset alone with idle lines and ports that accept nothing, a read and a write in the first cycle after reset ends, register reset values (``PORT_CTRL`` of port 8 included), byte strobes, accesses with the two low address bits set, writes to read-only registers, ``SLVERR`` outside the map, ``IRQ_STATUS`` write-one-to-clear, then reset in mid-traffic followed by the same checks, clean traffic with counters from zero, and high words of other counters read after one counter's low word.
      - Reset alone, in mid-traffic, access in the first cycle after reset
      - receive and transmit lines cut mid-frame; both host streams cut mid-frame
+   * - ``top_reset_one_cycle``
+     - After initialization ``rst_n`` is held low for 1, 2 and 6 cycles in turn while every port receives a 1,500-byte frame, and every port then sends frames whose start characters come 121, 199 and 472 cycles after ``rst_n`` rises, the last of 1,500 bytes so that it ends after initialization. ``STATUS.INIT_DONE`` must read 0 after the last of them has started, so every one starts before initialization ends. The model is given none of them, because receive ignores the line until the first start after initialization. Each width runs once with a bad FCS on every frame and once with a good FCS. A broadcast frame from every port then follows, and every counter of every port must equal the model's (``RX_FCS_ERR`` 0, ``RX_FRAMES`` 1), with no frame of the case forwarded.
+     - Reset of any width, frames started during initialization
+     - reset of 1, 2 and 6 cycles; frames across the fall of ``rst_n``, during and across the end of initialization
    * - ``top_random_init``
      - The mixed traffic of the smoke test, at a larger count, from a second random initial state, on the Verilator build.
      - Random initial state
@@ -253,6 +257,15 @@ Every frame leaving a port is matched against the model as before; a preemptable
    * - ``top_sched_gate_frame_end``
      - One port sends class 0 frames of 64 to 160 bytes at line rate to a port whose list closes class 7 for 100 ns and opens it for 120 ns, and another port sends a class 7 frame every ten of them, so gate changes fall in the cycle in which the MAC takes a frame's last beat. Every frame must lie in the model's windows, and the test fails when no frame's last beat, taken two cycles before its terminate leaves the line, falls in a cycle of a gate change.
      - ``cover_gate_change_at_frame_end``
+   * - ``top_link_fault_discard``
+     - Six ports send twenty 128-byte frames at line rate to one port with its MAC merge sublayer off, and local fault is received on that port for 600 cycles while it sends one of them. Then, in three rounds of random traffic of 60 to 129 bytes from the six ports, a fault of 3,000 cycles begins with several hundred frames queued. At the fault begin the model discards every queued frame except the frame on the line and the one frame its MAC may hold picked, and frames enqueued during the fault are discarded at once. The frame held may leave after the fault or be discarded. No frame may start between the first remote fault sent and the end of the fault, every frame sent must be one the model expects, and ``DROP_LINK`` and ``TX_FRAMES`` must equal the model's. Traffic to the port stops 400 cycles before each fault ends, so no enqueue meets the end of a fault.
+     - Frames at the head of the queues are discarded during a link fault, with at most one frame of the MAC held
+   * - ``top_guard_band_permit``
+     - One port runs a list of 1,300 ns whose entry 0 opens classes 5 and 2 for 300 ns. A tagged class 5 frame that leaves tagged is enqueued while the gate is closed, with a 60-byte class 2 frame after it, on an idle line, for 17 lengths from 850 to 920 bytes as stored. At each of three openings the model applies the eligibility rule ``S(L) <= G - t`` of the guard band. The class 5 frame must start by the opening + 11 cycles of the first opening at which it is eligible and at no opening before, and the class 2 frame must start by the first opening + 11 cycles when the class 5 frame is not eligible there, or after it when it is. A frame never eligible is released by clearing ``GATE_ENABLE``. With MAC merge on, classes 0 to 3 preemptable and open in both entries, and 1,000 to 1,500-byte class 1 frames from two ports holding the line, an 848-byte class 7 express frame in a 300 ns window must start in the window of the first opening at which the model finds it eligible, in four rounds. Every frame of the port must start with its permit at its offer.
+     - Guard band against the start permit: a frame is sent in its window or not picked there
+   * - ``top_desc_count``
+     - With ``TX_ENABLE`` clear on one port and every threshold at reset, the other ports send it 2,100 frames of 60 to 200 bytes. The buffer model follows the descriptors, so it admits exactly the port's 2,048 and refuses 52, and ``DROP_ADMISSION`` of every ingress port must equal the model's. ``TX_ENABLE`` is then set and exactly 2,048 frames must leave, and a second fill after the drain must give the same figures. The test runs in either build.
+     - Admission uses every descriptor of a port
 
 Frame sources
 =============
@@ -325,6 +338,9 @@ Every test below runs on its own seed, checks every frame at every egress port a
    * - ``top_frer_back_to_back``
      - Three ports send frames of one stream whose terminates fall one to five cycles apart, so that the model picks them exactly that far apart, to a vector function of history 4, a vector function of the build's history with take-no-sequence, a match function, and an individual vector function ahead of a match sequence function. Each group of two or three frames is chosen so that a frame decided on the state from before the frame ahead of it would get another outcome or other counts: a duplicate of the first number after ``TakeAny`` and of a number just passed, three copies of one number, a skipped number and then its duplicate, two steps of ``history - 1`` (the second rogue on the old state), a tagless frame between a number and its duplicate, and, for the match function, the number before the last one passed. Every function is written again before each distance. Each frame's outcome is checked against the one the recovery rules give and against the model, and after each distance the states of the functions are read back and their counter rows compared. The test fails when two frames of a group are not picked exactly the planned distance apart. The picks are the model's, because the pipeline's picks are not visible at the ports. Under both simulators 23 pairs were picked at each distance, 25 frames passed and 15 were discarded at each, all as the rules give, and every state and row equalled the model's (``make test-top_frer_back_to_back``).
      - frames of one recovery function picked one to five cycles apart (protocol model case for one to three)
+   * - ``top_frer_match_history``
+     - Three streams from one port, one to a sequence function and one to an individual function on the match algorithm and one to a sequence function on the vector algorithm, all written with latent error paths 2 and history 8, 26 and 30 in turn. After each write the test sends one frame with an R-TAG to each (the ``TakeAny`` pass), then the next number twice, and reads both states of every function after each step, then their counter rows. ``TBL_DATA4`` of a match function must read 0 in both states.
+     - history of the match algorithm after ``TakeAny``
    * - ``top_stream_reset``
      - Reset in mid-traffic with every per-stream stage in use, reads and writes of the per-stream regions from the first cycle after reset, counter families reading zero during initialization, every table back to its initial state, then clean traffic with the counters from zero.
      - reset in mid-traffic, access in the first cycle after reset, counter families
@@ -619,7 +635,7 @@ The queue and its free list are proved apart. The queue job cuts the free list's
 
 Each of these jobs fails on a deliberate test bug applied to a copy of the design file: ``buf_free-cells4`` on a FIFO read pointer that stays on the last entry (a cell handed out twice, step 11) and on a never-used counter that runs one cell past the bank, ``frer_recovery-hist2`` on a decision that ignores the state written one cycle earlier, ``meter_update-narrow`` on a committed refill without its clamp at ``CBS``, ``meter_update-forward`` on a loop that takes the state read from the RAM in place of the state written one cycle earlier, ``egress_queue-desc4`` on a new head taken from the link read when it should be the kept-aside link and on a return that makes the newer of two frames of one class its head, ``egress_desc_free-desc4`` on a stash pop that moves the incoming index to the front in place of the second entry, and ``egress_read_count-cells4`` on a count update without its forwarding register. The recovery, meter forwarding, queue and free list bugs fail their jobs in the induction step. Run as bounded checks from reset on the same copies, the recovery bug breaks the slot's starting state at step 10, the meter bug the loop's starting state at step 14, the two queue bugs the head's place at steps 5 and 8, and the free list bug hands out a held index at step 7. The read count bug gives a counterexample at step 9 in the proof job itself.
 
-In simulation, ``nt_buf_free_check`` asserts that no cell is handed out twice or freed while free (``cell_allocated_once``, ``cell_freed_once``), ``nt_frer_check`` asserts the decision rules that the recovery job proves over a history (``a_vector_once``, ``a_passed_is_seen``, ``a_back_to_back_once``) and that a slot starts from its function's latest state (``a_slot_on_latest``), ``nt_meter_check`` asserts the bucket bounds on every state written and every state in the loop (``committed_in_burst``, ``excess_in_burst``) and that the loop starts from its meter's latest state and configuration (``loop_state_is_latest``, ``loop_cfg_is_latest``), ``nt_egress_queue_check`` asserts the order of each class (``pop_in_enqueue_order``, and ``returned_last_popped`` for frames handed back), that no descriptor is freed while in its class (``released_out_of_class``), the free count (``free_count_exact``) and a descriptor whenever four are free (``four_free_give_one``), and ``nt_egress_count_check`` asserts that a cell is freed exactly by the read that serves its last copy (``freed_by_last_copy``).
+In simulation, ``nt_buf_free_check`` asserts that no cell is handed out twice or freed while free (``cell_allocated_once``, ``cell_freed_once``), ``nt_frer_check`` asserts the decision rules that the recovery job proves over a history (``a_vector_once``, ``a_passed_is_seen``, ``a_back_to_back_once``) and that a slot starts from its function's latest state (``a_slot_on_latest``), ``nt_meter_check`` asserts the bucket bounds on every state written and every state in the loop (``committed_in_burst``, ``excess_in_burst``) and that the loop starts from its meter's latest state and configuration (``loop_state_is_latest``, ``loop_cfg_is_latest``), ``nt_egress_queue_check`` asserts the order of each class (``pop_in_enqueue_order``, and ``returned_last_popped`` for frames handed back), that no descriptor is freed while in its class (``released_out_of_class``), the free count (``free_count_exact``) and a descriptor whenever one is free (``free_gives_one``), and ``nt_egress_count_check`` asserts that a cell is freed exactly by the read that serves its last copy (``freed_by_last_copy``).
 
 The ``buf_arb`` jobs cover the round robins of the free lists. The ``buf_line`` jobs prove the buffer's cell write bound and queue depth whole, for one bank of one line, which covers the others as the buffer unit document explains. A write bound one cycle shorter fails on both builds, as does a queue one cell shallower. The request queue depth follows from the pick properties of the ``ingress_arb`` jobs, the arrival rule of the ports and the count of the ingress unit document (section Request queue), which give a pick bound of 26 cycles (eight ports) and 16 cycles (four ports), and from the ``ingress_depth`` jobs, which take that bound and the spans of a preemptable channel as assumptions. The arrival rule and the count are argued by hand, not by a tool. A pick bound one cycle longer fails both ``ingress_depth`` jobs, applied to a copy of the job file. A proof of the queues and the arbiter together was tried before the arrival rule was known and did not finish (pdr ran 15 minutes on the four-port build without an answer), and it has been removed. ``nt_buf_check`` asserts the arrival rules of the ``buf_line`` jobs and ``nt_buf_line_check`` their properties in every simulation. Of the pick properties only the one-hot pick, the valid pick and the pick in every cycle with a request are asserted in simulation (``nt_classify_arb_check``), and ``nt_ingress_arrival_check`` asserts the arrival rule for three and four requests of a port, and the spans of each channel, in the top-level tests.
 
@@ -659,6 +675,9 @@ Three checks are made on every frame the transparent clock tests see on the line
    * - ``top_min_tc``
      - ``top_tc_udp`` on the minimum build, with four rounds in place of eight.
      - minimum build
+   * - ``top_tc_cut_ptp``
+     - One-step Syncs to UDP port 319 cut by the end of their frame, with a good FCS, forwarded to one network port with no tag change. Each encapsulation is cut at every end from P to P + 15 octets that makes a frame of 60 octets or more, at P + 16, P + 17, P + 25, P + 33 and P + 38, and sent whole: IPv4 with 16 and 20 octets of options, C-tagged IPv4 with 16 and 40, IPv6, and C-tagged IPv6 with a hop-by-hop header, each with a UDP length that claims the trailing octets and one that does not. PTP over Ethernet cannot end before P + 16 in a frame of 60 octets, so it is sent untagged at 60 octets and with two C-tags cut at 60. A frame that ends before P + 16 must leave unchanged, its UDP checksum included, and a longer one is corrected. Apart from the model, ``tshark`` reads the ethertype, VID, IP header length or IPv6 payload length and UDP checksum of every frame of the case and the correction field of every whole one, and must report every cut frame as malformed.
+     - correction field not wholly inside the frame
 
 Coverage
 ========
@@ -1046,4 +1065,4 @@ The MAC merge and scheduler tests have limits of their own:
 The transparent clock tests have limits of their own:
 
 * The egress start of a corrected frame is taken from the line, so the tests check the correction for the start that was seen, not the cycle of the start itself. The start is checked against the scheduling rules as for every other frame.
-* No test makes a residence longer than the 2^32 ns wrap of the elapsed count, sends a message shorter than 44 octets with trailing octets (``tshark`` reports such a Sync as malformed), or sends a frame that ends before its trailing octets. The model follows the reference in all three.
+* No test makes a residence longer than the 2^32 ns wrap of the elapsed count or sends a message shorter than 44 octets with trailing octets (``tshark`` reports such a Sync as malformed). The model follows the reference in both. Only ``top_tc_cut_ptp`` sends frames that end before their trailing octets.

@@ -81,7 +81,7 @@ A popped frame keeps its descriptor index until its MAC takes its sop beat, beca
 
 A frame that comes back is written into its class head, with its guard duration formed again from its length, and the class count rises by one. Its link still names the frame that was the head, or the frame enqueued after it when the class had emptied, so the class keeps its enqueue order. A reader gives back at most two frames, the older first, and when both are of one class the older becomes the head and links to the younger. The return takes effect in a cycle with no pop in flight, and the scheduler picks nothing from the cycle the reader withdraws until the cycle of the return, so every pop reads the restored heads.
 
-The free list needs no RAM initialization. A counter hands out indices 0 to 2,047 once each, and afterwards indices come from a FIFO of freed indices in a 2,048-entry RAM. A two-entry stash in flops sits in front of the FIFO so that an index can be handed out in every cycle: a freed index goes straight to the stash while the RAM part is empty, and the stash is refilled from the RAM one read ahead. ``desc_avail[q]`` is high while the free count is four or more. The count is exact in every cycle, and the pipeline's enqueues still in flight when it falls fit in the remaining three.
+The free list needs no RAM initialization. A counter hands out indices 0 to 2,047 once each, and afterwards indices come from a FIFO of freed indices in a 2,048-entry RAM. A two-entry stash in flops sits in front of the FIFO so that an index can be handed out in every cycle: a freed index goes straight to the stash while the RAM part is empty, and the stash is refilled from the RAM one read ahead. The count is exact in every cycle. An index read from the RAM is handed out as it lands while the stash is empty, so an enqueue finds an index whenever the count is above zero. The admission samples ``desc_avail[q]`` one cycle before the enqueue of the copy it admits, so in each cycle one copy can be on its way that the count does not show yet, and that copy's enqueue is seen in the same cycle. ``desc_avail[q]`` is therefore high while the free count is two or more, or one with no enqueue to q in the cycle, and a port takes exactly its 2,048 copies.
 
 The bridge builds every queue with ``DESC_PER_PORT`` (2,048) descriptors and the read counts with the whole pool of ``TOTAL_CELLS``. ``nt_egress`` takes both as parameters, ``DESC_COUNT`` (8 to 2,048) and ``POOL_CELLS`` (4,096 to 65,536), each a power of two, and the descriptor index and the read count address narrow with them. Only the layout and its unit test set them lower (section Verification).
 
@@ -98,7 +98,7 @@ A pick that lapses still hands its descriptor to the reader (``peek``), and the 
 
 While a reader withdraws its frames or they wait to go back, the scheduler of that destination picks nothing, and a pick made in the cycle before the withdrawal lapses (section Start permit). A class is picked for one reader only while the other reader holds no frame of it. This matters only after a change of ``PREEMPT_CLASSES``, and it keeps a frame handed back from linking to a frame that the other reader has already sent.
 
-With ``TX_ENABLE`` clear the scheduler starts nothing, frames already handed over are sent, and the queues fill until admission refuses. While ``link_fault[q]`` is high, every frame popped for port q is marked for discard. The reader walks its cells with ordinary bank reads and drops the data, frees its cells, sends its credit and puts no beat on the stream. Each discard pulses ``DROP_LINK`` of port q through ``cnt_ev`` in the cycle its descriptor reaches the reader, at most one a port a cycle. The discard walk also needs ``TX_ENABLE``. A reader takes a discard only while every frame it holds is on the wire, because a frame that has not started can still go back to its queue, and its link would then lead to the discarded frame's freed descriptor. A reader that holds an unstarted frame when the fault begins therefore keeps it, and takes no discard until the link returns and the frame starts or goes back.
+With ``TX_ENABLE`` clear the scheduler starts nothing, frames already handed over are sent, and the queues fill until admission refuses. While ``link_fault[q]`` is high, every frame popped for port q is marked for discard. The reader walks its cells with ordinary bank reads and drops the data, frees its cells, sends its credit and puts no beat on the stream. Each discard pulses ``DROP_LINK`` of port q through ``cnt_ev`` in the cycle its descriptor reaches the reader, at most one a port a cycle. The discard walk also needs ``TX_ENABLE``. A reader takes a discard only while every frame it holds is on the wire, because a frame that has not started can still go back to its queue, and its link would then lead to the discarded frame's freed descriptor. A frame that has not started cannot start during the fault either, so the reader hands it back. The destination passes the fault with ``TX_ENABLE`` set to both readers (``discarding``), and each reader registers it. While the registered fault is high, the reader's head frame has not started and its MAC is between frames, the reader withdraws its frames as after a failed start permit (section Start permit). The MAC must have taken the eop beat of the frame before, because that frame's last beats can still wait in the editor and the R-TAG stage, and a withdrawal drops them. The withdrawal therefore comes 2 cycles after ``link_fault[q]`` rises, or, when a frame was on the wire with another picked behind it, 3 cycles after the MAC takes the eop beat of the frame on the wire. The frames go back to their class heads, and the discard walk then takes them in their queue order. A frame on the wire when the fault begins is sent to its end, so it is the only frame that a reader keeps through a fault. With ``TX_ENABLE`` clear nothing is handed back, and the frames already handed over are sent when the link returns.
 
 Gate control lists
 ==================
@@ -114,16 +114,16 @@ A ``CONFIG_CHANGE`` starts two jobs. The install pass reads the admin entries fr
 Guard bands
 ===========
 
-Each class has four close times kept as countdowns: the run close, loaded when the class opens at an entry start or a cycle start, the cycle close (next cycle start plus the class's open run from entry 0), the swap close (swap time plus the open run from the new list's entry 0) and the replacement close (replacement time plus the open run from the oper list's entry 0). The registered close time of the class is the least of the four, formed as the least of two pairs. Every value that a list start or an entry change loads into them is kept ready in a countdown of its own, so the close time is selected from registers with no add in front of the compares. The swap and the next cycle start each keep the first close of the list and the close one cycle later, and the run close of every class that opens with the prefetched entry is formed in the cycle after its runs arrive. The head frame's guard duration, ``ceil((length + 22) * 82 / 256)`` ns, is computed at enqueue and kept in the queue: the link RAM carries the successor's duration, so the new head's duration is known in the cycle the head moves. Eligibility is then one compare of two registered values, which keeps the time compare out of the selection path.
+Each class has four close times kept as countdowns: the run close, loaded when the class opens at an entry start or a cycle start, the cycle close (next cycle start plus the class's open run from entry 0), the swap close (swap time plus the open run from the new list's entry 0) and the replacement close (replacement time plus the open run from the oper list's entry 0). The registered close time of the class is the least of the four, formed as the least of two pairs. Every value that a list start or an entry change loads into them is kept ready in a countdown of its own, so the close time is selected from registers with no add in front of the compares. The swap and the next cycle start each keep the first close of the list and the close one cycle later, and the run close of every class that opens with the prefetched entry is formed in the cycle after its runs arrive. The head frame's guard duration, ``ceil((length + 22) * 82 / 256) + 18`` ns with the 7 cycles from the pick to the start permit counted as 18 ns, is computed at enqueue and kept in the queue. The 18 ns are folded into the rounding constant of the duration, so no add follows the multiply, and the link RAM carries the successor's duration, so the new head's duration is known in the cycle the head moves. Eligibility is then one compare of two registered values, which keeps the time compare out of the selection path.
 
 Review case R1 follows from the swap close. With class 3 open in every entry of the running list its run and cycle closes are infinite, but once the swap at T is armed the swap close is T, because class 3 is closed in the new list's entry 0, and a 1,500-byte frame (488 ns) at T - 200 ns fails the compare. The swap close also applies before the first swap, while no list runs and every gate is open, as long as ``GATE_ENABLE`` is set. A frame picked in the last cycles before that swap would otherwise start with an infinite close time and run into a gate that the new list closes at T. With ``GATE_ENABLE`` clear the gates stay open across the swap, so the close time stays infinite. While the swap time is being placed the swap close is infinite, which is safe because the swap is at least 2,048 ns away and a placement takes at most 260 cycles including the install pass of 256 entries. Each ``GCL_INDEX`` write to the port meanwhile delays the pass by a cycle, so with such a write in every other cycle the placement takes at most 388 cycles (993 ns).
 
 Start permit
 ============
 
-A frame selected early can wait for the port's other MAC (review case S3) or for the frame ahead of it on its own MAC. The block therefore repeats the test on the sop beat it offers. ``nt_sched_track`` follows the class of every frame handed to a reader until its eop beat, and the permit ``start_ok`` of each channel is the offered class's gate state and the compare of ``ceil((M + 12) * 82 / 256)`` with the close time, M being the length in the sop beat's ``meta``. The MAC starts a frame only while the permit is high.
+A frame selected early can wait for the port's other MAC (review case S3) or for the frame ahead of it on its own MAC. The block therefore repeats the test on the sop beat it offers. The selection counts the 7 cycles to the earliest offer in the head frame's guard duration, so a frame picked with its MAC idle and the other MAC quiet passes the permit when it is offered. ``nt_sched_track`` follows the class of every frame handed to a reader until its eop beat, and the permit ``start_ok`` of each channel is the offered class's gate state and the compare of ``ceil((M + 12) * 82 / 256)`` with the close time, M being the length in the sop beat's ``meta``. The MAC starts a frame only while the permit is high.
 
-A frame whose sop beat is offered with the permit low and not taken goes back to its queue, with the frame picked behind it if there is one. A frame read ahead behind it is dropped and not returned. The failure is registered without the MAC's ready (``withdraw_request``), and in the next cycle the permit of the channel is held low so that the MAC cannot take the beat. A MAC that took the beat in the cycle of the failure has started the frame, and that cancels the request. At the end of that cycle the editor and the R-TAG stage drop the frame's beats and state, the reader empties its frame list and its ring, rolls its allocation back to the oldest ring cell, stops the read side unless it walks a discard, and marks the reads still in flight as stale, so their responses are dropped. A pick made in the cycle of the failure lapses. From the next cycle the reader offers its one or two frames (class, index and length) to the queue, which writes them back into their class heads in a cycle with no pop in flight (section Queues). In that cycle ``nt_sched_track`` removes their entries, which were the newest, so the shaper sees the class busy until the frames are queued again. With the queue idle the return takes effect 2 cycles after the failure, the scheduler picks again in the cycle after, and the next frame's sop beat is valid 7 cycles later, as on an idle line. Both readers of a port can give frames back at once, and the express reader's go first.
+A frame whose sop beat is offered with the permit low and not taken goes back to its queue, with the frame picked behind it if there is one. A frame read ahead behind it is dropped and not returned. A link fault hands back a head frame that has not started in the same way (section Scheduling), and the permit is held low in the cycle of that withdrawal too, the host's included. The failure is registered without the MAC's ready (``withdraw_request``), and in the next cycle the permit of the channel is held low so that the MAC cannot take the beat. A MAC that took the beat in the cycle of the failure has started the frame, and that cancels the request. At the end of that cycle the editor and the R-TAG stage drop the frame's beats and state, the reader empties its frame list and its ring, rolls its allocation back to the oldest ring cell, stops the read side unless it walks a discard, and marks the reads still in flight as stale, so their responses are dropped. A pick made in the cycle of the failure lapses. From the next cycle the reader offers its one or two frames (class, index and length) to the queue, which writes them back into their class heads in a cycle with no pop in flight (section Queues). In that cycle ``nt_sched_track`` removes their entries, which were the newest, so the shaper sees the class busy until the frames are queued again. With the queue idle the return takes effect 2 cycles after the failure, the scheduler picks again in the cycle after, and the next frame's sop beat is valid 7 cycles later, as on an idle line. Both readers of a port can give frames back at once, and the express reader's go first.
 
 Nothing of a frame is counted before its start. A read counts toward its cell's copies only when its frame is the reader's head and its MAC has taken the sop beat (``read_counts``, from registers). The other reads of the frame are marked in their ring slots, and when the editor releases such a slot, which happens only after the start, the cell goes into the channel's ``nt_egress_defer`` FIFO and is counted later (section Multicast read counts). A frame that goes back releases no slot, so its cells stay allocated and its multicast counts unchanged, and when it is picked again every cell is read again. Its credit is sent when the frame has both started and been read whole, whichever comes last, and a discarded frame's credit when it has been read whole. A start credit that meets a discard's credit in one cycle waits one cycle.
 
@@ -383,7 +383,7 @@ In the latency budget of the interface reference the egress share is 12 cycles f
 Verification
 ============
 
-The testbench (``dv/unit/egress``) drives ``nt_egress`` with a behavioural buffer that keeps every frame in per-bank chains and answers each read exactly two cycles later, and with behavioural MACs. The two MACs of a port share the line with express first, every MAC takes a beat in each cycle of a frame and fails the test on an underrun, and the line idles two or more cycles after every eop. The reference in the testbench predicts every frame byte for byte with its edit and meta, the order in each class queue, strict priority, the credits of every port and class and the ``DROP_LINK`` count. The buffer model checks that every read names a cell in use and that every cell is freed exactly once, and it overwrites a freed cell at once and hands it to the next frame first, so a cell freed early corrupts a later read.
+The testbench (``dv/unit/egress``) drives ``nt_egress`` with a behavioural buffer that keeps every frame in per-bank chains and answers each read exactly two cycles later, and with behavioural MACs. The two MACs of a port share the line with express first, every MAC takes a beat in each cycle of a frame and fails the test on an underrun, and the line idles two or more cycles after every eop. A MAC starts no frame without its permit or during its port's link fault. The reference in the testbench predicts every frame byte for byte with its edit and meta, the order in each class queue, strict priority, the credits of every port and class and the ``DROP_LINK`` count. The buffer model checks that every read names a cell in use and that every cell is freed exactly once, and it overwrites a freed cell at once and hands it to the next frame first, so a cell freed early corrupts a later read.
 
 For every frame that was queued for a reader before that reader's previous sop was offered, the testbench measures the cycles from the previous eop to the next sop beat. The sop must be valid at most 2 cycles after the MAC's last slot, which is the eop beat or, for a frame under 60 bytes, the last pad slot, because that is where the MAC decides its earliest start. Frames held by their MAC inside the frame and frames around a link fault are left out. A stripped frame is held to the same limit, so the measure shows no spare cycle for it, and the spare cycle is measured instead by the rank of every first read of the next frame at its grant while the frame ahead is on the wire and its MAC takes every beat: a rank of 4 or more puts the cell in the ring a cycle before a stripped frame needs it (section Transmit gap).
 
@@ -397,7 +397,7 @@ The testbench also measures, per scenario, the fill of the deferred count FIFOs,
    * - latency
      - 200 single frames, unicast and multicast, on an idle block, sop at most 10 cycles after the enqueue
    * - fill
-     - ``TX_ENABLE`` clear, 2,048 frames to one queue, ``desc_avail`` low from the 2,045th, then all sent in order
+     - ``TX_ENABLE`` clear, 2,056 copies offered to one queue in consecutive cycles, each admitted by ``desc_avail`` sampled a cycle before its enqueue, exactly 2,048 taken, then all sent in order
    * - worst
      - a 2,044-byte preemptable frame sending on port 0 while seven express readers and a flood start on one bank, swept over 24 start offsets, both first banks and both flood orders
    * - busy banks
@@ -410,6 +410,8 @@ The testbench also measures, per scenario, the fill of the deferred count FIFOs,
      - long and short frames on every express and preemptable reader and the host at once
    * - link fault
      - two ports in fault for a whole run, then a fault raised and cleared under traffic
+   * - fault behind
+     - 20 frames queued on ports 1 and 2 and the host with ``TX_ENABLE`` clear, then a fault a few beats into each port's first frame, for 600 cycles with 128-byte frames and 3,000 cycles with random lengths; every frame not yet on the wire is discarded and counted, and at most one frame a reader starts after the fault
    * - line rate
      - every destination queues 279 frames, every length from 60 to 260 bytes and longer ones in steps of 23, with ``TX_ENABLE`` clear, then all lines start in the same cycle; again with 60-byte frames alternating with random lengths
    * - pop
@@ -501,7 +503,7 @@ Results of ``make test-egress`` and ``make test-egress_4p`` at seed 1, and of th
 
 The enqueue-to-sop figure of 9 is that of a frame whose R-TAG is stripped, one cycle more than the 8 of the table in section Latency.
 
-The bound checkers (``rtl/check/nt_egress_*``) hold the concurrent assertions: per-class enqueue order at every pop that takes effect, a frame handed back being the last popped of its class and popped again first, its descriptor held from its pop to its start, no descriptor handed out or freed twice, no start losing its descriptor, a returned frame never meeting a pop, a frame withdrawn only before its start and never while the reader takes a frame, a frame read ahead held only behind the head frame, never returned to its queue, replaced rather than joined by a third frame and dropped when the head frame ends, no read counted and no cell released to its count before its frame's start, every stale read answered, the deferred count FIFO never overflowing, every free count slot of a bank given to a waiting FIFO head, a head served within ``NUM_CHANNELS`` free slots, no discard read granted while a head waited, at most two ring cells released a cycle, an enqueue always finds a descriptor, one cell a bank a cycle with every served reader naming it, the most urgent request first, at most one read in flight per reader and bank except in the cycle its response arrives, the distance and words registers equal to the sums they replace, the next frame's ranks shortened by the words the last cell of the frame on the wire lacks, an urgent read of the head frame granted with at least 4 words ahead of the beat in which its editor first needs the cell, the ranks of the head frame counting those same words from the editor's word index in every cycle, a pop taking effect only in the cycle after its read, a frame's last read granted at least 7 cycles and the next frame asked for at least 6 cycles before its eop beat is loaded (section Transmit gap), read counts never past ``copies`` and no read before the clear ends, and the stream rules (a beat held until taken, except a sop beat offered without its permit, which is held or withdrawn whole, sop only outside a frame, ``keep`` full before eop and contiguous on it, no ``err``).
+The bound checkers (``rtl/check/nt_egress_*``) hold the concurrent assertions: per-class enqueue order at every pop that takes effect, a frame handed back being the last popped of its class and popped again first, its descriptor held from its pop to its start, no descriptor handed out or freed twice, no start losing its descriptor, a returned frame never meeting a pop, a frame withdrawn only before its start and never while the reader takes a frame, a discard taken only while every frame of its reader is on the wire, a frame that has not started handed back within 3 cycles of a link fault while its MAC is between frames, a frame read ahead held only behind the head frame, never returned to its queue, replaced rather than joined by a third frame and dropped when the head frame ends, no read counted and no cell released to its count before its frame's start, every stale read answered, the deferred count FIFO never overflowing, every free count slot of a bank given to a waiting FIFO head, a head served within ``NUM_CHANNELS`` free slots, no discard read granted while a head waited, at most two ring cells released a cycle, an enqueue always finds a descriptor, one cell a bank a cycle with every served reader naming it, the most urgent request first, at most one read in flight per reader and bank except in the cycle its response arrives, the distance and words registers equal to the sums they replace, the next frame's ranks shortened by the words the last cell of the frame on the wire lacks, an urgent read of the head frame granted with at least 4 words ahead of the beat in which its editor first needs the cell, the ranks of the head frame counting those same words from the editor's word index in every cycle, a pop taking effect only in the cycle after its read, a frame's last read granted at least 7 cycles and the next frame asked for at least 6 cycles before its eop beat is loaded (section Transmit gap), read counts never past ``copies`` and no read before the clear ends, and the stream rules (a beat held until taken, except a sop beat offered without its permit, which is held or withdrawn whole, sop only outside a frame, ``keep`` full before eop and contiguous on it, no ``err``).
 
 The scheduler testbench (``dv/unit/sched``) drives the four-port ``nt_egress`` with a buffer model that answers reads with correct links, MAC models that start a frame only with the permit (express first at frame boundaries, the preemptable MAC held while ``hold_request`` is asserted, no preemption), and a PTP time of 2.56 ns a cycle with the time base's fraction and requested sets and offsets. Its reference schedule is written from the interface reference: it predicts the swap time of every ``CONFIG_CHANGE``, the entry in effect at any time with cycle truncation and extension, the replacement after a time jump and the hold state. In every cycle the gate states of every port and ``hold_request`` are compared with it, and at every frame start the reference must show the class open for the frame's whole duration.
 
@@ -512,6 +514,8 @@ The scheduler testbench (``dv/unit/sched``) drives the four-port ``nt_egress`` w
      - Stimulus and check
    * - open latency
      - a queued class opens, the permit is seen exactly 7 cycles later
+   * - window
+     - a 300 ns window of classes 5 and 2 in a cycle of 1,300 ns with the line idle at every opening: an 852-byte class 5 frame starts 7 cycles after the opening, an 891-byte one is never picked and never offered without its permit in three openings, and a 60-byte class 2 frame queued behind it starts 7 cycles after each opening
    * - gates
      - four entries with hold and release, 600 random frames, every frame sent
    * - swap mid-frame

@@ -134,6 +134,8 @@ module nt_egress_bind;
       .clk            (clk),
       .rst_n          (rst_n),
       .load           (load),
+      .load_discard   (load_discard),
+      .discarding     (discarding),
       .withdrawing    (withdrawing),
       .spec           (spec),
       .drop           (drop),

@@ -5,6 +5,8 @@ module nt_egress_return_check #(
     input logic                 clk,
     input logic                 rst_n,
     input logic                 load,
+    input logic                 load_discard,
+    input logic                 discarding,
     input logic                 withdrawing,
     input logic                 spec,
     input logic                 drop,
@@ -33,6 +35,20 @@ module nt_egress_return_check #(
   assert property (@(posedge clk) disable iff (!rst_n)
       withdrawing |-> frame_count != 2'd0 && !head_on_wire && !mac_start && released == '0)
   else $error("a frame handed back after its start");
+
+  // A discard is taken only while every frame the reader holds is on the wire, which the class
+  // queue proof assumes. At a link fault a frame that has not started goes back, so the discards
+  // can reach it.
+  discard_behind_started :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load && load_discard |-> frame_count == 2'd0 || (frame_count == 2'd1 && head_on_wire))
+  else $error("discard taken while the reader holds a frame that has not started");
+
+  fault_hands_back :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      discarding && frame_count != 2'd0 && !head_on_wire
+      |-> ##[0:3] (withdrawing || head_on_wire || !discarding))
+  else $error("frame that has not started kept through a link fault");
 
   // A frame read ahead sits behind the head frame, was never taken from its queue and never goes
   // back to it. A pick that takes a frame from the queue behind a head that has not started

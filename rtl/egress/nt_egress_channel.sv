@@ -122,6 +122,13 @@ module nt_egress_channel
   assign sop_taken = (mac_taken && mac_sop)
       || (edit_valid && edit_ready && edit_sop && strip_marked);
 
+  // The last beats of the frame before can still wait behind the editor for the MAC, and a
+  // withdrawal would drop them, so a link fault hands frames back only while the MAC is between
+  // frames.
+  logic fault_discarding;
+
+  assign fault_discarding = link.discarding && !channel_sending;
+
   nt_egress_reader #(
       .NUM_BANKS   (NUM_BANKS),
       .START_CELLS (START_CELLS),
@@ -138,6 +145,7 @@ module nt_egress_channel
       .load_class     (link.tclass),
       .load_discard   (link.discard),
       .load_fresh     (link.fresh),
+      .discarding     (fault_discarding),
       .port_idle      (port_idle),
       .want_frame     (link.want_frame),
       .want_discard   (link.want_discard),
@@ -296,12 +304,13 @@ module nt_egress_channel
   );
 
   // The guard band test again at the MAC's start. A sop beat offered without it is withdrawn
-  // in the next cycle, and the permit is held low in that cycle so that the MAC cannot take it.
+  // in the next cycle. The permit is held low in the cycle of every withdrawal, one at a link
+  // fault included, so that the MAC cannot take the beat. The host has no gates.
   if (DEST == HOST_PORT) begin : g_host_start
     logic unused_held;
 
-    assign unused_held = ^{channel_held, mac_bytes, mac_length, permit_hold};
-    assign tx.start_ok = 1'b1;
+    assign unused_held = ^{channel_held, mac_bytes, mac_length};
+    assign tx.start_ok = !permit_hold;
     assign permit_fail = 1'b0;
   end else begin : g_start
     logic [DUR_W-1:0] start_duration;

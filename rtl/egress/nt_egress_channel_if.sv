@@ -13,6 +13,9 @@ interface nt_egress_channel_if #(
   logic                                            discard;
   logic                                            fresh;
 
+  // frames reaching the head are discarded: a link fault with transmit enabled
+  logic                                            discarding;
+
   // picks and starts
   logic                                            want_frame;
   logic                                            want_discard;
@@ -43,13 +46,15 @@ interface nt_egress_channel_if #(
   time_left_t [ NUM_CLASSES-1:0]                   gate_close;
 
   modport dest(
-      output load, peek, desc, index, tclass, discard, fresh, return_done, gate_open, gate_close,
+      output load, peek, desc, index, tclass, discard, fresh, discarding, return_done, gate_open,
+      gate_close,
       input want_frame, want_discard, take_pick, withdrawing, start_valid, start_index,
       return_valid, return_frames, return_class, return_index, return_length, head_class, sending,
       held, beat_taken, beat_sop, beat_eop, beat_bytes
   );
   modport channel(
-      input load, peek, desc, index, tclass, discard, fresh, return_done, gate_open, gate_close,
+      input load, peek, desc, index, tclass, discard, fresh, discarding, return_done, gate_open,
+      gate_close,
       output want_frame, want_discard, take_pick, withdrawing, start_valid, start_index,
       return_valid, return_frames, return_class, return_index, return_length, head_class, sending,
       held, beat_taken, beat_sop, beat_eop, beat_bytes

@@ -40,6 +40,7 @@ module nt_egress_dest
   logic                                         pop_commit;
   logic    [       DUR_W-1:0]                   head_duration     [NUM_CLASSES];
   logic    [ NUM_CLASSES-1:0]                   class_eligible;
+  logic                                         discarding;
 
   // scheduler handoff
   logic    [             1:0]                   sched_load;
@@ -85,6 +86,7 @@ module nt_egress_dest
     assign preemptable.tclass = sched_class;
     assign preemptable.discard = sched_discard;
     assign preemptable.fresh = enq_fresh;
+    assign preemptable.discarding = discarding;
   end
 
   // the express place is driven alike for the host and a network port
@@ -95,6 +97,10 @@ module nt_egress_dest
   assign express.tclass = sched_class;
   assign express.discard = sched_discard;
   assign express.fresh = enq_fresh;
+  assign express.discarding = discarding;
+
+  // a reader hands back its unstarted frames while frames reaching the head are discarded
+  assign discarding = link_fault && tx_enable;
 
   // one reader's frames go back at a time, the express reader's first
   assign return_second = !dest_return_valid[0];

@@ -24,6 +24,7 @@ module nt_egress_reader
     input  tclass_t load_class,
     input  logic    load_discard,
     input  logic    load_fresh,
+    input  logic    discarding,
     input  logic    port_idle,
     output logic    want_frame,
     output logic    want_discard,
@@ -164,7 +165,8 @@ module nt_egress_reader
   assign head_ending = frame_entry[0].base + SEQ_W'(frame_entry[0].desc.frame.cells) - oldest
       <= SEQ_W'(URGENT_CELLS - 1);
   // A frame that has not started can still go back to its queue and would link to a discard popped
-  // behind it, so a reader takes discards only while every frame it holds is on the wire.
+  // behind it, so a reader takes discards only while every frame it holds is on the wire. At a
+  // link fault such a frame goes back first (fault_return).
   assign want_discard = read_free && (frame_count == 2'd0 || (frame_count == 2'd1 && head_on_wire));
   assign want_frame = spec
       || (read_free && (frame_count == 2'd0 || (frame_count == 2'd1 && head_ending)));
@@ -248,13 +250,28 @@ module nt_egress_reader
   // reader holds goes back to its queue: the head frame and the one picked behind it. The
   // request is registered without the MAC's ready, so a MAC that took the beat in that cycle
   // cancels it through the start.
+  // A head frame that has not started while frames are discarded at a link fault is withdrawn in
+  // the same way. It cannot start while the fault lasts, and the frames behind it must reach the
+  // head to be discarded. The fault is registered here, so the request is formed from registers.
   logic withdraw_request;
+  logic discarding_q;
+  logic fault_return;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      discarding_q <= 1'b0;
+    end else begin
+      discarding_q <= discarding;
+    end
+  end
+
+  assign fault_return = discarding_q && frame_count != 2'd0 && !head_on_wire;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       withdraw_request <= 1'b0;
     end else begin
-      withdraw_request <= permit_fail && !withdraw_request && !return_valid;
+      withdraw_request <= (permit_fail || fault_return) && !withdraw_request && !return_valid;
     end
   end
 

@@ -424,6 +424,13 @@ module tb_nt_egress;
         return;
       end
     end
+    drive_enqueue(f);
+    @(negedge clk);
+    enq.valid = 1'b0;
+    enq.dest  = '0;
+  endtask
+
+  function automatic void drive_enqueue(frame_c f);
     enq.valid = 1'b1;
     enq.dest  = f.dest;
     enq.desc  = f.desc;
@@ -436,13 +443,11 @@ module tb_nt_egress;
         copies_enqueued++;
       end
     end
-    @(negedge clk);
-    enq.valid = 1'b0;
-    enq.dest  = '0;
-  endtask
+  endfunction
 
   // MACs: the express and preemptable MAC of a port share the line, the express
-  // one first; the line idles MIN_GAP or more cycles after every eop
+  // one first; the line idles MIN_GAP or more cycles after every eop, and no frame starts
+  // without its permit or during a link fault
 
   logic        [NUM_CHANNELS-1:0] mac_in_frame;
   logic        [NUM_CHANNELS-1:0] mac_underrun;
@@ -458,13 +463,15 @@ module tb_nt_egress;
       if (dest_exists(q) && line_gap[q] == 0) begin
         automatic int e = (q == HOST_PORT) ? HOST_CHANNEL : 2 * q;
         automatic int p = 2 * q + 1;
+        automatic bit line_open = !line_stall[q] && !link_fault[q];
         if (mac_in_frame[e]) begin
           tx.ready[e] = 1'b1;
-        end else if (!line_stall[q] && tx.valid[e] && tx.sop[e]) begin
+        end else if (line_open && tx.valid[e] && tx.sop[e] && tx.start_ok[e]) begin
           tx.ready[e] = 1'b1;
         end else if (q != HOST_PORT && mac_in_frame[p]) begin
           tx.ready[p] = 1'b1;
-        end else if (q != HOST_PORT && !line_stall[q] && tx.valid[p] && tx.sop[p]) begin
+        end else if (q != HOST_PORT && line_open && tx.valid[p] && tx.sop[p] && tx.start_ok[p])
+        begin
           tx.ready[p] = 1'b1;
         end
       end
@@ -839,6 +846,24 @@ module tb_nt_egress;
             || cnt_ev[q].rx_bytes != '0 || cnt_ev[q].tx_bytes != '0) begin
           fail($sformatf("port %0d: counter event outside DROP_LINK", q));
         end
+      end
+    end
+  end
+
+  // frames each port's MACs started, and the frames each reader has taken that have not started
+  int unsigned port_starts   [MAX_DEST];
+  int unsigned reader_holds  [NUM_CHANNELS];
+
+  for (genvar r = 0; r < NUM_CHANNELS; r++) begin : g_holds
+    assign reader_holds[r] = int'(dut.g_channel[r].u_channel.u_reader.frame_count)
+        - int'(dut.g_channel[r].u_channel.u_reader.head_on_wire)
+        - int'(dut.g_channel[r].u_channel.u_reader.spec);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int r = 0; r < channel_count; r++) begin
+        if (tx.valid[r] && tx.ready[r] && tx.sop[r]) port_starts[channel_dest(r)]++;
       end
     end
   end
@@ -1355,19 +1380,145 @@ module tb_nt_egress;
     report_defer_figures("link fault");
   endtask
 
-  // transmit disabled: a queue fills to all its descriptors and desc_avail falls at three
+  // A link fault begins while every faulty port sends its first frame and the rest wait, some of
+  // them taken by a reader. A reader may keep the frame it had taken, but every other frame reaches
+  // the head during the fault and is discarded and counted, so at most one frame a reader starts
+  // after the fault. Port 1 has its MAC merge sublayer off, port 2 a preemptable class for each
+  // express one, and the host one reader. The faults of the rounds of random lengths last long
+  // enough for the discard walk of every frame.
+  task automatic scenario_fault_behind();
+    port_mask_t  faulty;
+    int unsigned starts_before[MAX_DEST];
+    int unsigned starts_at_fault[MAX_DEST];
+    int unsigned late_starts[MAX_DEST];
+    int unsigned held_at_fault;
+    int unsigned waited;
+    configure(1'b0);
+    clear_defer_figures();
+    allow_skips = 1'b1;
+    faulty = '0;
+    faulty[1] = 1'b1;
+    faulty[2] = 1'b1;
+    faulty[HOST_PORT] = 1'b1;
+    cfg.port[2].preemptable_classes = 8'hF0;
+
+    for (int round = 0; round < 4; round++) begin
+      for (int q = 0; q < MAX_DEST; q++) begin
+        drop_events[q] = 0;
+        drops_seen[q] = 0;
+        if (faulty[q]) cfg.port[q].tx_enable = 1'b0;
+      end
+      for (int n = 0; n < 20; n++) begin
+        new_and_enqueue(round < 2 ? 128 : random_length(), $urandom_range(NUM_BANKS - 1), faulty,
+                        -1);
+      end
+      for (int q = 0; q < MAX_DEST; q++) starts_before[q] = port_starts[q];
+      for (int q = 0; q < MAX_DEST; q++) begin
+        if (faulty[q]) cfg.port[q].tx_enable = 1'b1;
+      end
+
+      // the fault begins a few beats into every faulty port's first frame
+      waited = 0;
+      while (waited < DRAIN_LIMIT) begin
+        bit all_started = 1'b1;
+        for (int q = 0; q < MAX_DEST; q++) begin
+          if (faulty[q] && port_starts[q] == starts_before[q]) all_started = 1'b0;
+        end
+        if (all_started) break;
+        @(negedge clk);
+        waited++;
+      end
+      if (waited >= DRAIN_LIMIT) fail("fault behind: a faulty port started no frame");
+      wait_cycles(4 + round % 2);
+      link_fault = faulty;
+      for (int q = 0; q < MAX_DEST; q++) starts_at_fault[q] = port_starts[q];
+      held_at_fault = 0;
+      for (int r = 0; r < NUM_CHANNELS; r++) begin
+        if (faulty[channel_dest(r)]) held_at_fault += reader_holds[r];
+      end
+      wait_cycles(round < 2 ? 600 : 3000);
+      link_fault = '0;
+      drain("fault behind", 1'b1);
+
+      for (int q = 0; q < MAX_DEST; q++) begin
+        int unsigned readers = (q == HOST_PORT) ? 1 : 2;
+        if (!faulty[q]) continue;
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          drops_seen[q] += model_queue[q][c].size();
+          model_queue[q][c].delete();
+        end
+        late_starts[q] = port_starts[q] - starts_at_fault[q];
+        if (drop_events[q] != drops_seen[q]
+            || drop_events[q] + port_starts[q] - starts_before[q] != 20) begin
+          fail($sformatf(
+               "fault behind: port %0d counted %0d drops, model %0d, %0d of 20 frames sent",
+               q,
+               drop_events[q],
+               drops_seen[q],
+               port_starts[q] - starts_before[q]
+               ));
+        end
+        if (late_starts[q] > readers) begin
+          fail($sformatf(
+               "fault behind: port %0d started %0d frames after the fault began, %0d counted",
+               q,
+               late_starts[q],
+               drop_events[q]
+               ));
+        end
+      end
+      $display(
+          "fault behind: round %0d, %0d unstarted frames held at the fault, drops %0d, %0d, %0d and starts after it %0d, %0d, %0d on ports 1, 2 and host",
+          round, held_at_fault, drop_events[1], drop_events[2], drop_events[HOST_PORT],
+          late_starts[1], late_starts[2], late_starts[HOST_PORT]);
+    end
+    allow_skips = 1'b0;
+    report_defer_figures("fault behind");
+  endtask
+
+  // Transmit disabled: a copy is offered in every cycle and admitted as the buffer admits it,
+  // by desc_avail at the end of the cycle, with its enqueue in the next cycle. Exactly DESC_COUNT
+  // copies must be taken and the rest refused.
+  localparam int FILL_EXTRA = 8;
+
+  bit fill_on;
+  int fill_port;
+  bit fill_admit;
+
+  always @(posedge clk) fill_admit <= fill_on && desc_avail[fill_port];
+
   task automatic scenario_fill(int q);
     port_mask_t dest = port_mask_t'(1) << q;
+    int admitted = 0;
+    frame_c f;
     configure(1'b0);
     cfg.port[q].tx_enable = 1'b0;
     check_priority = 1'b1;
-    for (int n = 0; n < DESC_COUNT; n++) begin
-      // the last three ride on the margin that desc_avail leaves for enqueues in flight
-      new_and_enqueue(60, $urandom_range(NUM_BANKS - 1), dest, -1, n >= DESC_COUNT - 3);
-      if (desc_avail[q] != (n + 1 <= DESC_COUNT - 4)) begin
-        fail($sformatf("fill: desc_avail %0b after %0d enqueues", desc_avail[q], n + 1));
+    while (requests.size() != 0 || driver_busy) @(negedge clk);
+    fill_port = q;
+    fill_on = 1'b1;
+    for (int n = 1; n <= DESC_COUNT + FILL_EXTRA; n++) begin
+      @(negedge clk);
+      if (n == DESC_COUNT + FILL_EXTRA) fill_on = 1'b0;
+      if (fill_admit) begin
+        f = make_frame(60, $urandom_range(NUM_BANKS - 1), dest, 1'b0);
+        for (int k = 0; k < MAX_DEST; k++) f.tclass[k] = tclass_t'($urandom_range(7));
+        drive_enqueue(f);
+        admitted++;
+      end else begin
+        enq.valid = 1'b0;
+        enq.dest  = '0;
       end
     end
+    @(negedge clk);
+    enq.valid = 1'b0;
+    enq.dest  = '0;
+    @(negedge clk);
+    if (admitted != DESC_COUNT) begin
+      fail($sformatf("fill: %0d of %0d copies admitted with %0d descriptors", admitted,
+                     DESC_COUNT + FILL_EXTRA, DESC_COUNT));
+    end
+    if (desc_avail[q]) fail("fill: desc_avail high with every descriptor held");
     wait_cycles(50);
     if (copies_sent + DESC_COUNT != copies_enqueued) fail("fill: a frame left while disabled");
     for (int r = 0; r < NUM_CHANNELS; r++) last_sop[r] = cycle;
@@ -1557,7 +1708,8 @@ module tb_nt_egress;
 
   function automatic bit known_scenario(string name);
     string known[] = '{"all", "latency", "fill", "worst", "busy", "random", "full", "line", "strip",
-                       "stack", "link", "aligned", "pop", "third", "boundary", "popgap", "reset"};
+                       "stack", "link", "fault", "aligned", "pop", "third", "boundary", "popgap",
+                       "reset"};
     foreach (known[i]) begin
       if (known[i] == name) return 1'b1;
     end
@@ -1636,6 +1788,7 @@ module tb_nt_egress;
     if (runs("strip")) scenario_strip_rate();
     if (runs("stack")) scenario_tag_stack();
     if (runs("link")) scenario_link_fault();
+    if (runs("fault")) scenario_fault_behind();
     if (runs("aligned")) scenario_aligned();
     if (runs("pop")) scenario_pop();
     if (runs("third")) begin
