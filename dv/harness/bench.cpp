@@ -775,7 +775,10 @@ void Bench::check_captures() {
   std::vector<PcapWriter *> captures;
   for (auto &monitor : monitors) captures.push_back(&monitor.capture);
   captures.push_back(&host_capture);
-  for (PcapWriter *capture : captures) {
+  for (size_t index = 0; index < captures.size(); index++) {
+    PcapWriter *capture = captures[index];
+    const std::set<uint64_t> empty;
+    const std::set<uint64_t> &cut = index < cut_frames.size() ? cut_frames[index] : empty;
     capture->close();
     if (capture->frames() == 0) continue;
     std::string command = "tshark -n -r '" + capture->path() + "' 2>&1";
@@ -787,21 +790,27 @@ void Bench::check_captures() {
     char line[4096];
     uint64_t lines = 0;
     uint64_t malformed = 0;
+    uint64_t cut_whole = 0;
     std::string first_bad;
     while (fgets(line, sizeof(line), pipe)) {
       if (strstr(line, "Running as user")) continue;
       lines++;
-      if (strstr(line, "Malformed") || strstr(line, "Exception") || strstr(line, "tshark:")) {
+      bool bad = strstr(line, "Malformed") || strstr(line, "Exception") || strstr(line, "tshark:");
+      bool cut_line = cut.count(lines) && !strstr(line, "Exception") && !strstr(line, "tshark:");
+      if (bad && !cut_line) {
         if (malformed++ == 0) first_bad = line;
+      } else if (!bad && cut_line) {
+        cut_whole++;
       }
     }
     int status = pclose(pipe);
     if (status != 0) {
       error("tshark exited with status " + std::to_string(status) + " on " + capture->path() +
             (status == 127 << 8 ? " (tshark is missing)" : ""));
-    } else if (malformed || lines != capture->frames()) {
+    } else if (malformed || cut_whole || lines != capture->frames()) {
       error("tshark on " + capture->path() + ": " + std::to_string(lines) + " lines for " +
-            std::to_string(capture->frames()) + " frames, " + std::to_string(malformed) + " malformed" +
+            std::to_string(capture->frames()) + " frames, " + std::to_string(malformed) + " malformed, " +
+            std::to_string(cut_whole) + " of " + std::to_string(cut.size()) + " cut frames read whole" +
             (first_bad.empty() ? "" : ", first: " + first_bad));
     }
   }

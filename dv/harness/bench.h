@@ -6,6 +6,7 @@
 #include <map>
 #include <memory>
 #include <random>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -160,6 +161,8 @@ class Bench {
   std::map<uint64_t, GmiiSent> sent;
   std::map<uint64_t, uint64_t> host_last_cycle;
   std::vector<Delivery> deliveries;
+  // frame numbers in each port's capture that a test cut short on purpose, which tshark must call malformed
+  std::array<std::set<uint64_t>, NUM_PORTS> cut_frames;
   std::vector<TimestampEntry> expected_timestamps;
   uint64_t underruns = 0;
   uint64_t first_tready_cycle = ~0ull;

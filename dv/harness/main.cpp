@@ -42,6 +42,8 @@ int main(int argc, char **argv) {
 
   tests.insert(tests.end(), nt::top_stream_bound_tests().begin(), nt::top_stream_bound_tests().end());
   tests.insert(tests.end(), nt::top_protocol_model_tests().begin(), nt::top_protocol_model_tests().end());
+  tests.insert(tests.end(), nt::top_egress_rule_tests().begin(), nt::top_egress_rule_tests().end());
+  tests.insert(tests.end(), nt::top_port_rule_tests().begin(), nt::top_port_rule_tests().end());
   const nt::TopTest *test = nullptr;
   for (const nt::TopTest &entry : tests) {
     if (options.test == entry.name) test = &entry;

@@ -22,5 +22,7 @@ const std::vector<TopTest> &top_buffer_tests();
 const std::vector<TopTest> &top_protocol_model_tests();
 
 const std::vector<TopTest> &top_stream_bound_tests();
+const std::vector<TopTest> &top_egress_rule_tests();
+const std::vector<TopTest> &top_port_rule_tests();
 
 }  // namespace nt

@@ -318,13 +318,63 @@ GatePosition EgressModel::position(const EgressGateSegment &segment, int64_t lis
   return result;
 }
 
-GatePosition EgressModel::gate_at(int port, uint64_t cycle) const {
-  const auto &segments = sched[port].segments;
+const EgressGateSegment *EgressModel::segment_at(int port, uint64_t cycle) const {
   const EgressGateSegment *current = nullptr;
-  for (const EgressGateSegment &segment : segments)
+  for (const EgressGateSegment &segment : sched[port].segments)
     if (segment.from_cycle <= cycle) current = &segment;
+  return current;
+}
+
+GatePosition EgressModel::gate_at(int port, uint64_t cycle) const {
+  const EgressGateSegment *current = segment_at(port, cycle);
   if (!current) return GatePosition();
   return position(*current, time_ns(cycle) - current->delta);
+}
+
+// guard band
+
+// run close and cycle close of the running list; a pending swap or replacement and an extended cycle are not
+// taken into account
+bool EgressModel::close_time(int port, int traffic_class, uint64_t cycle, int64_t &close, int64_t &now) const {
+  const EgressGateSegment *segment = segment_at(port, cycle);
+  now = time_ns(cycle) - (segment ? segment->delta : 0);
+  close = INT64_MAX;
+  if (!segment || !segment->running || segment->list.entries.empty()) return true;
+  GatePosition at = position(*segment, now);
+  if (!(at.gates >> traffic_class & 1)) return false;
+
+  const EgressGateList &list = segment->list;
+  auto open_in = [&](size_t i) { return (list.entries[i].gates >> traffic_class & 1) != 0; };
+  auto run_from = [&](size_t first) {
+    int64_t sum = 0;
+    for (size_t i = first; i < list.entries.size() && sum < gate::RUN_LIMIT_NS; i++) {
+      if (!open_in(i)) return sum;
+      sum += list.entries[i].interval_ns;
+    }
+    return gate::RUN_LIMIT_NS;
+  };
+  int64_t cycle_start = now - floor_mod(now - list.base_ns, list.cycle_ns);
+  size_t opened = static_cast<size_t>(at.entry);
+  int64_t offset = 0;
+  for (size_t i = 0; i < opened; i++) offset += list.entries[i].interval_ns;
+  while (opened > 0 && open_in(opened - 1)) offset -= list.entries[--opened].interval_ns;
+  int64_t run_close = cycle_start + offset + std::min(run_from(opened), gate::RUN_LIMIT_NS);
+  int64_t cycle_close = cycle_start + list.cycle_ns + (open_in(0) ? run_from(0) : 0);
+  close = std::min(run_close, cycle_close);
+  return true;
+}
+
+bool EgressModel::permit(int port, int traffic_class, int length, uint64_t cycle) const {
+  int64_t close = 0, now = 0;
+  if (!close_time(port, traffic_class, cycle, close, now)) return false;
+  return close == INT64_MAX || guard_duration(length, gate::START_BYTES) <= close - now;
+}
+
+// the test at the pick covers the lead to the offer, so a frame picked with its MAC idle passes its permit
+bool EgressModel::eligible(int port, int traffic_class, int stored_length, uint64_t cycle) const {
+  int64_t close = 0, now = 0;
+  if (!close_time(port, traffic_class, cycle, close, now)) return false;
+  return close == INT64_MAX || guard_duration(stored_length, gate::SELECT_BYTES) + gate::PICK_LEAD_NS <= close - now;
 }
 
 bool EgressModel::swap_pending(int port, uint64_t cycle) const {
@@ -354,6 +404,61 @@ void EgressModel::advance(uint64_t cycle) {
     if (hold && !hold_[port]) model_.add_count(port, MM_HOLD);
     hold_[port] = hold;
   }
+}
+
+// link fault
+
+void EgressModel::discard(int port, const TxFrame &frame) {
+  model_.add_count(port, TX_FRAMES, ~0ull);
+  model_.add_count(port, TX_BYTES, ~static_cast<uint64_t>(frame.data.size() + 4) + 1);
+  if (frame.tc_action == TcAction::UDP_NO_UPDATE) model_.add_count(port, TC_NO_UPDATE, ~0ull);
+  model_.add_count(port, DROP_LINK);
+  model_.delivered(frame);
+}
+
+// each MAC takes its frames from its highest class first, so the frames it has on the line or may hold picked
+// are the first of that order
+std::vector<uint64_t> EgressModel::fault_begins(int port, const std::array<int, 2> &on_line) {
+  model_.set_link_fault(port, true);
+  std::vector<uint64_t> held;
+  std::array<int, 2> keep = {on_line[0] + 1, on_line[1] + 1};
+  for (int traffic_class = NUM_CLASSES - 1; traffic_class >= 0; traffic_class--) {
+    std::deque<TxFrame> &queue = model_.expected[port][traffic_class];
+    std::deque<TxFrame> kept;
+    for (const TxFrame &frame : queue) {
+      int &left = keep[frame.preemptable ? 1 : 0];
+      if (left > 0) {
+        left--;
+        held.push_back(frame.id);
+        kept.push_back(frame);
+      } else {
+        discard(port, frame);
+      }
+    }
+    queue.swap(kept);
+  }
+  return held;
+}
+
+void EgressModel::fault_ends(int port) {
+  model_.set_link_fault(port, false);
+}
+
+int EgressModel::fault_settled(int port, const std::vector<uint64_t> &held) {
+  int discarded = 0;
+  for (auto &queue : model_.expected[port]) {
+    std::deque<TxFrame> kept;
+    for (const TxFrame &frame : queue) {
+      if (std::find(held.begin(), held.end(), frame.id) != held.end()) {
+        discard(port, frame);
+        discarded++;
+      } else {
+        kept.push_back(frame);
+      }
+    }
+    queue.swap(kept);
+  }
+  return discarded;
 }
 
 // MAC merge

@@ -57,6 +57,10 @@ constexpr uint32_t MIN_INTERVAL_NS = 32;
 constexpr uint32_t MIN_CYCLE_NS = 1024;
 constexpr uint32_t MAX_CYCLE_NS = 1000000000;
 constexpr int OPEN_TO_PERMIT = 7;
+constexpr int SELECT_BYTES = 22;
+constexpr int START_BYTES = 12;
+constexpr int64_t PICK_LEAD_NS = 18;
+constexpr int64_t RUN_LIMIT_NS = (1ll << 31) - 1;
 }  // namespace gate
 
 namespace mm {
@@ -162,6 +166,20 @@ class EgressModel {
   // cycle of the first gate change of the class at or after `from`, within `limit` cycles (~0 when none)
   uint64_t next_change(int port, int traffic_class, uint64_t from, bool to_open, uint64_t limit) const;
 
+  // close time G of the class in the cycle and the cycle's time t, both in the running list's ns
+  bool close_time(int port, int traffic_class, uint64_t cycle, int64_t &close, int64_t &now) const;
+  // the start permit of a frame of `length` bytes as it leaves, offered to its MAC in `cycle`
+  bool permit(int port, int traffic_class, int length, uint64_t cycle) const;
+  // a head frame of `stored_length` bytes makes its class eligible at a pick in `cycle`
+  bool eligible(int port, int traffic_class, int stored_length, uint64_t cycle) const;
+
+  // link fault: the frames queued toward the port are discarded at the head of their queues, except the
+  // `on_line` frames of each MAC and the one frame each MAC may hold picked, which are returned
+  std::vector<uint64_t> fault_begins(int port, const std::array<int, 2> &on_line);
+  void fault_ends(int port);
+  // frames held at the fault begin that did not leave after it were discarded
+  int fault_settled(int port, const std::vector<uint64_t> &held);
+
   std::array<MmPort, NUM_NETWORK_PORTS> mm;
   std::array<SchedPort, NUM_NETWORK_PORTS> sched;
   std::array<std::vector<uint64_t>, NUM_NETWORK_PORTS> verify_seen;
@@ -173,6 +191,8 @@ class EgressModel {
   void config_change(int port, uint64_t cycle);
   void time_jump(uint64_t cycle, int64_t jump);
   GatePosition position(const EgressGateSegment &segment, int64_t list_time) const;
+  const EgressGateSegment *segment_at(int port, uint64_t cycle) const;
+  void discard(int port, const TxFrame &frame);
 
   Model &model_;
   int num_ports_;

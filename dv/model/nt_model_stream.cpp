@@ -472,11 +472,11 @@ RecoveryOutcome StreamModel::recover(int function, RecoveryState &state, bool se
     return config.take_no_sequence ? RECOVERY_PASS : RECOVERY_DISCARD;
   }
   uint16_t number = parse.rtag_sequence;
-  // the first frame after TakeAny marks every number before it as seen
+  // the first frame after TakeAny marks every number before it as seen, and the match algorithm keeps no history
   if (state.take_any) {
     state.take_any = false;
     state.recovered = number;
-    state.history = config.history >= 64 ? ~0ull : (1ull << config.history) - 1;
+    if (!config.match) state.history = config.history >= 64 ? ~0ull : (1ull << config.history) - 1;
     return passed();
   }
   int delta = static_cast<int16_t>(static_cast<uint16_t>(number - state.recovered));

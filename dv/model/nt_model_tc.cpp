@@ -15,7 +15,6 @@ constexpr int IP_PROTOCOL_UDP = 17;
 constexpr int IPV6_HEADER = 40;
 constexpr int IPV6_EXT_LIMIT = 4;
 constexpr int UDP_HEADER = 8;
-constexpr int PTP_HEADER = 34;
 constexpr uint16_t PTP_EVENT_PORT = 319;
 constexpr uint16_t PTP_GENERAL_PORT = 320;
 constexpr size_t CORRECTION = 8;
@@ -112,7 +111,8 @@ PtpLocation locate_ptp(const std::vector<uint8_t> &frame) {
   } else {
     return where;
   }
-  if (where.message + PTP_HEADER > frame.size()) return PtpLocation();
+  // a frame that ends before the end of the correction field is sent unchanged
+  if (where.message + CORRECTION + 8 > frame.size()) return PtpLocation();
   where.found = true;
   where.message_type = frame[where.message] & 0xF;
   where.two_step = (frame[where.message + 6] >> 1) & 1;

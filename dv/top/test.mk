@@ -174,6 +174,16 @@ $(eval $(call top_test,mm_failed_express,default,mm_failed_express,112,900))
 $(eval $(call top_test,mm_lost_frame,default,mm_lost_frame,113,900))
 $(eval $(call top_test,frer_back_to_back,default,frer_back_to_back,114,900))
 
+# egress rules at the port
+$(eval $(call top_test,link_fault_discard,default,link_fault_discard,121,900))
+$(eval $(call top_test,guard_band_permit,default,guard_band_permit,122,900))
+$(eval $(call top_test,desc_count,default,desc_count,123,900))
+
+# port, transparent clock and recovery rules
+$(eval $(call top_test,reset_one_cycle,default,reset_one_cycle,131,900))
+$(eval $(call top_test,tc_cut_ptp,default,tc_cut_ptp,132,900))
+$(eval $(call top_test,frer_match_history,default,frer_match_history,133,900))
+
 # rewrite the scapy frame sets under dv/tests/cases/top
 TOP_VENV = $(TOP_BUILD)/venv
 .PHONY: top-frames
