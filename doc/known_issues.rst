@@ -78,7 +78,7 @@ Weaknesses
    * - Cell write bound
      - The write bounds of 16 and 13 cycles from push to write are proved for one receive line's write logic under its arrival rules: one beat a cycle on the line, an idle cycle after an mPacket, the eops of frames of 64 bytes or more 10 cycles apart, and a preemptable frame cut only after seven beats of its fragment. The four-port bound was 12 cycles while fragments held eight beats, and grew by one cycle when the MAC merge receiver began to take fragments from 60 octets. Every cell is still written before the earliest verdict. That the port MACs and the host port keep these rules is asserted at the buffer's input in every simulation, not proved. A partner that sends non-final fragments shorter than 60 bytes breaks the last rule, and its cells can then wait up to 18 cycles (15 in the four-port build) or have their frame refused. The proof's wrapper restates the cell writer's push rules (a cell every four beats and at ``eop``, the first two at the eighth beat, banks in stripe order) instead of instantiating ``nt_buf_write``.
    * - Proofs of the invariants
-     - The invariants are proved at reduced sizes and widths, which each job takes by editing its own copy of the package: four cells a bank for the buffer's free list and for the read counts, two recovery functions with histories of 2 and 4 and sequence numbers of 3 and 4 bits, meter rates, bursts and lengths of 3 to 7 bits, two meters with 3-bit bursts for the forwarding, and two classes with four and eight descriptors for the class queues. At the design's widths the meter property was not decided in 10 minutes. The class queue is proved with its free list's outputs cut, and the free list on its own, each on the other's property (test plan, section Formal proofs). The class queue proof assumes that a reader takes a discard only while it holds no frame that has not started. Without that assumption a frame that a reader holds can keep a link to a discarded frame that has been freed, and handing it back then puts the freed descriptor back in its class. By reading the design, a reader could hold such a frame when a link fault began and then take discards, so the reader now asks for discards only while every frame it holds is on the wire (``want_discard``), which is what the proof assumes, and the assumption is not proved of the reader itself. A reader that holds an unstarted frame when the fault begins takes no discard until the link returns. Not proved: the order of one queue's frames through the egress reader, recovery with the match algorithm, the reset timer or the latent error test, and the meter's elapsed times. In simulation the recovery is checked frame by frame by its decision rules and by the forwarding of its state (``a_slot_on_latest``), not over a history.
+     - The invariants are proved at reduced sizes and widths, which each job takes by editing its own copy of the package: four cells a bank for the buffer's free list and for the read counts, two recovery functions with histories of 2 and 4 and sequence numbers of 3 and 4 bits, meter rates, bursts and lengths of 3 to 7 bits, two meters with 3-bit bursts for the forwarding, and two classes with four and eight descriptors for the class queues. At the design's widths the meter property was not decided in 10 minutes. The class queue is proved with its free list's outputs cut, and the free list on its own, each on the other's property (test plan, section Formal proofs). The class queue proof assumes that a reader takes a discard only while it holds no frame that has not started. Without that assumption a frame that a reader holds can keep a link to a discarded frame that has been freed, and handing it back then puts the freed descriptor back in its class. The reader asks for discards only while every frame it holds is on the wire (``want_discard``), and at a link fault it first hands back the frames that have not started. The assumption is not proved of the reader itself, and the return checker asserts it in every simulation (``discard_behind_started``). Not proved: the order of one queue's frames through the egress reader, recovery with the match algorithm, the reset timer or the latent error test, and the meter's elapsed times. In simulation the recovery is checked frame by frame by its decision rules and by the forwarding of its state (``a_slot_on_latest``), not over a history.
    * - Transmit gap after a short last cell
      - A reader asks for its next frame in the cycle after its frame's last read is granted, and the next frame's first read of a bank can follow the last read there in the cycle it returns, so the next frame's first cell is in the ring 7 cycles after that grant. A last cell granted with a rank of 4 or more therefore leaves a frame whose R-TAG is stripped one cycle to spare and any other frame two (unit document, section Transmit gap), and a last cell is urgent one cell sooner than other cells, which gives it a margin of 4 ranks in the eight-port build. The reader checker asserts the leads in every test (``last_read_in_time``, ``next_frame_in_time``). Behind a frame of up to four cells, which is picked behind only at its start, the frame behind is read ahead from the peek of a lapsed pick, so in the eight-port build its first reads have 4 cycles behind an 8-beat frame to be granted with a cycle to spare for a stripped frame. The first 2 of those cycles are not urgent, because the frame ahead still waits for its MAC, so other lines' urgent reads go first, and by reasoning more than four lines whose next frames ask one bank for their first cells in the same cycles cannot all keep the spare cycle, and nine lines in step behind 8-beat frames on one bank could leave a stripped frame late. The spare cycle is measured, not asserted: the testbench reports the fewest rank of a next frame's first read at its grant, and a rank of 4 keeps it. Every scenario of ``make test-egress``, ``make test-egress_4p`` and the strip and third-cell tests kept it under the default simulator (fewest rank 4, in ``make test-egress_strip``), but ``make test-egress_strip``, in which every line starts together and sends the same sizes, granted such a read with a rank of 3 under Verilator at seed 1 and under the default simulator at seed 2: the frame was on time with no cycle to spare, and no frame was late. In the four-port build the last cell of a three-cell frame (65 to 96 bytes) needs the link of the first cell and becomes urgent in the cycle before the sop, with a slack of ``1 + n`` cycles against a worst wait of 4, so the checker holds that frame to leads 2 cycles shorter, and the frame behind it is read ahead only once that cell is granted. In the four-port steady state, lines that end frames on a bank with a short last cell can pass a cell there three times, and a pass at a frame boundary is not covered by the four-port margins (section Urgent wait).
    * - Bank reads of a frame whose tag is popped
@@ -107,6 +107,12 @@ Weaknesses
      - The line model, the model transmitter and the delimiter table in the testbench were written by the designer of the sublayer, from the standard and the interface reference, not by a separate verifier. The preemption delay bound is measured, not asserted. The coverage of the MAC unit tests is in the coverage entry above.
    * - Egress frame return
      - A frame offered without its start permit goes back to its queue (unit description Egress block, section Start permit). The cells it read before its start are counted and freed only when the editor releases them after the start, through a FIFO of 16 cells a channel. A bank gives its free count slots, the cycles whose read counts no reader, to the channels' FIFO heads by turns and grants no discard read while a head of the bank waits, so a head is counted within ``NUM_CHANNELS`` free slots of its bank, which the bound checker asserts. How many cycles pass between free slots depends on the reads of frames on the wire, and no bound in cycles is asserted. The FIFO cannot overflow, because a frame's sop is loaded only while the FIFO holds at most 8 cells, but a channel whose FIFO stayed above 8 would hold its next sop back. Before the turns and the discard hold, ``make test-egress_4p SIM=verilator`` filled a FIFO to all 16 and ``make test-egress SIM=verilator`` to 15. The figures of the present design are in the unit document's results. These frees come later than a count at the read would, which raises the buffer's pool and bank counts for that time. A frame that goes back is read again whole when it is picked again, and a frame read ahead behind a short frame and then dropped, because the pick at the start took another frame, costs the bank reads it made. After a change of ``PREEMPT_CLASSES`` a class is not picked for one reader while the other still holds a frame of it, so that a frame handed back never links to a frame the other reader has sent.
+   * - Guard band of an express frame under preemptable load
+     - The guard band takes the 7 cycles from the pick to the earliest offer (interface reference, Egress scheduler, Guard bands), but not the wait of an express frame for the cut of a preemptable frame on the line. Without a hold, an express frame whose window fits it with that lead can wait past its start permit and go back at every opening while preemptable frames hold the line. ``make test-top_guard_band_preempt`` (an 848-byte class 7 frame in a 300 ns window behind frames of 1,000 to 1,500 bytes) fails for this in each of its four rounds and is listed in ``dv/known_failures.txt``. The bound of the wait follows from the port's ``ADD_FRAG_SIZE`` and its preemption state, which the egress block does not receive. A hold set ahead of the window avoids it. A frame picked while the frame ahead of it on its own MAC is still being sent can also go back, once in its window.
+   * - Discards at a link fault
+     - The interface reference gives no rate at which the heads of a faulted port's queues are discarded. In a run of the long faults of ``top_link_fault_discard`` with six senders at line rate, under Verilator, the faulted port discarded 913 to 925 frames of 60 to 129 bytes in a fault of 3,128 cycles, about one frame every 3.4 cycles, so its backlog outlasted the fault and about 80 frames that had not reached the head were sent after it. The test's long faults therefore take their load from two senders, whose backlog is discarded within the fault.
+   * - Reset registers shared by a unit's parts
+     - Each unit instance of ``nt_bridge`` has one reset register, so the parts of the classification pipeline and of the egress block share one net each. The synthesis of the bridge times those nets from the register (microarchitecture, Reset distribution), and the layout of each part times its own reset from its port.
    * - Gates enabled on an installed list
      - A write that sets ``GATE_ENABLE`` while a list is installed takes effect two cycles later. While the bit was clear every close time was never, so a frame that started just before then can still be on the line when the list's gates apply, and ``CNT_TX_OVERRUN`` counts it if its gate closes. The interface reference states this case and asks software to set the bit while the gated classes are idle. Found by reasoning, and no test makes the case. Before the first swap of a port, with the bit set, the swap's close applies as it does with a list running (``make test-sched``, scenario swap edge).
    * - Egress close time conservative

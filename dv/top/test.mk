@@ -177,6 +177,7 @@ $(eval $(call top_test,frer_back_to_back,default,frer_back_to_back,114,900))
 # egress rules at the port
 $(eval $(call top_test,link_fault_discard,default,link_fault_discard,121,900))
 $(eval $(call top_test,guard_band_permit,default,guard_band_permit,122,900))
+$(eval $(call top_test,guard_band_preempt,default,guard_band_preempt,124,900))
 $(eval $(call top_test,desc_count,default,desc_count,123,900))
 
 # port, transparent clock and recovery rules

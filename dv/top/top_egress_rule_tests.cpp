@@ -201,7 +201,11 @@ void test_link_fault_discard(Bench &bench) {
                                         " frames queued at the fault begin, the case was not made");
 
   // long faults under load: traffic stops 400 cycles before the fault ends, so no enqueue meets its end
+  // The reference gives no rate at which a faulted port's queue heads are discarded, so the load comes
+  // from two senders, whose backlog is discarded well within the fault. From six senders the backlog can
+  // outlast the fault, and the frames that have not reached the head by its end are sent after it.
   const int fault_cycles = 3000;
+  const std::vector<int> load_senders(senders.begin(), senders.begin() + 2);
   std::uniform_int_distribution<int> lead(600, 1000);
   int other = NUM_PORTS > FAULT_SENDERS + 1 ? NUM_PORTS - 1 : -1;
   for (int round = 0; round < 3; round++) {
@@ -209,7 +213,7 @@ void test_link_fault_discard(Bench &bench) {
     int lead_cycles = lead(bench.random);
     uint64_t traffic = static_cast<uint64_t>(lead_cycles + fault_cycles - 400);
     before = port_figures(bench, port);
-    send_for(bench, senders, port, traffic, 60, 129);
+    send_for(bench, load_senders, port, traffic, 60, 129);
     if (other >= 0) send_for(bench, {other}, senders[0], traffic, 60, 1500);
     bench.run(static_cast<uint64_t>(lead_cycles));
     FaultOutcome outcome = fault_episode(bench, port, fault_cycles, watch, title);
@@ -383,7 +387,7 @@ void check_trial(Bench &bench, int port, const GatedTrial &trial, const std::str
   }
 }
 
-void test_guard_band_permit(Bench &bench) {
+void guard_band(Bench &bench, bool one_mac, bool preemptable_load) {
   start(bench);
   const int port = GATE_PORT;
   const int head_class = 5;
@@ -396,45 +400,49 @@ void test_guard_band_permit(Bench &bench) {
   bench.write_vlan(1, ports, static_cast<uint16_t>(ports & ~(1u << port)));
 
   // one MAC: the head's size across the boundary of its window
-  install(bench, port, {entry(1u << head_class | 1u << behind_class, WINDOW_NS), entry(0x00, CLOSED_NS)});
-  int eligible = 0, refused = 0;
-  for (int length : {850, 852, 853, 854, 856, 858, 862, 863, 866, 869, 875, 880, 891, 900, 908, 909, 920}) {
-    std::string title = "class 5 head of " + std::to_string(length) + " bytes";
-    GatedTrial trial = gated_trial(bench, port, head_class, behind_class, length, true);
-    printf("%s: %s, %s\n", title.c_str(),
-           trial.eligible_at >= 0 ? ("eligible at opening " + std::to_string(trial.eligible_at)).c_str()
-                                  : "eligible at no opening",
-           guard_figures(bench, port, head_class, length, trial.openings.front()).c_str());
-    check_trial(bench, port, trial, title, true);
-    (trial.eligible_at >= 0 ? eligible : refused)++;
-    if (!bench.delivery(trial.head)) release_head(bench, port, trial.head);
-    bench.settle(DRAIN_LIMIT);
+  if (one_mac) {
+    install(bench, port, {entry(1u << head_class | 1u << behind_class, WINDOW_NS), entry(0x00, CLOSED_NS)});
+    int eligible = 0, refused = 0;
+    for (int length : {850, 852, 853, 854, 856, 858, 862, 863, 866, 869, 875, 880, 891, 900, 908, 909, 920}) {
+      std::string title = "class 5 head of " + std::to_string(length) + " bytes";
+      GatedTrial trial = gated_trial(bench, port, head_class, behind_class, length, true);
+      printf("%s: %s, %s\n", title.c_str(),
+             trial.eligible_at >= 0 ? ("eligible at opening " + std::to_string(trial.eligible_at)).c_str()
+                                    : "eligible at no opening",
+             guard_figures(bench, port, head_class, length, trial.openings.front()).c_str());
+      check_trial(bench, port, trial, title, true);
+      (trial.eligible_at >= 0 ? eligible : refused)++;
+      if (!bench.delivery(trial.head)) release_head(bench, port, trial.head);
+      bench.settle(DRAIN_LIMIT);
+    }
+    printf("one MAC: %d sizes eligible, %d not\n", eligible, refused);
+    if (!eligible || !refused) bench.error("one MAC: the sizes do not straddle the boundary of the window");
   }
-  printf("one MAC: %d sizes eligible, %d not\n", eligible, refused);
-  if (!eligible || !refused) bench.error("one MAC: the sizes do not straddle the boundary of the window");
 
   // preemptable load: class 7 express in its window while class 1 preemptable frames hold the line
-  const int express_class = 7;
-  const int preemptable_class = 1;
-  bench.write(reg::port(port, reg::PREEMPT_CLASSES), 0x0F);
-  bench.write(reg::mm(port, reg::MM_CTRL), mm::PREEMPT_ENABLE | mm::VERIFY_DISABLE);
-  install(bench, port, {entry(static_cast<uint8_t>(1u << express_class | 0x0F), WINDOW_NS), entry(0x0F, CLOSED_NS)});
-  std::uniform_int_distribution<int> load_length(1000, 1500);
-  std::uniform_int_distribution<int> skew(0, 150);
-  for (int round = 0; round < 4; round++) {
-    std::string title = "class 7 express head of 848 bytes under preemptable load, round " + std::to_string(round);
-    for (int k = 0; k < 7; k++)
-      for (int from : {1, 2})
-        bench.send(from, line_frame(priority_frame(from, port, load_length(bench.random), preemptable_class)));
-    bench.run(static_cast<uint64_t>(skew(bench.random)));
-    GatedTrial trial = gated_trial(bench, port, express_class, 0, 848, false);
-    printf("%s: %s, %s\n", title.c_str(),
-           trial.eligible_at >= 0 ? ("eligible at opening " + std::to_string(trial.eligible_at)).c_str()
-                                  : "eligible at no opening",
-           guard_figures(bench, port, express_class, 848, trial.openings.front()).c_str());
-    check_trial(bench, port, trial, title, false);
-    if (!bench.delivery(trial.head)) release_head(bench, port, trial.head);
-    bench.settle(DRAIN_LIMIT);
+  if (preemptable_load) {
+    const int express_class = 7;
+    const int preemptable_class = 1;
+    bench.write(reg::port(port, reg::PREEMPT_CLASSES), 0x0F);
+    bench.write(reg::mm(port, reg::MM_CTRL), mm::PREEMPT_ENABLE | mm::VERIFY_DISABLE);
+    install(bench, port, {entry(static_cast<uint8_t>(1u << express_class | 0x0F), WINDOW_NS), entry(0x0F, CLOSED_NS)});
+    std::uniform_int_distribution<int> load_length(1000, 1500);
+    std::uniform_int_distribution<int> skew(0, 150);
+    for (int round = 0; round < 4; round++) {
+      std::string title = "class 7 express head of 848 bytes under preemptable load, round " + std::to_string(round);
+      for (int k = 0; k < 7; k++)
+        for (int from : {1, 2})
+          bench.send(from, line_frame(priority_frame(from, port, load_length(bench.random), preemptable_class)));
+      bench.run(static_cast<uint64_t>(skew(bench.random)));
+      GatedTrial trial = gated_trial(bench, port, express_class, 0, 848, false);
+      printf("%s: %s, %s\n", title.c_str(),
+             trial.eligible_at >= 0 ? ("eligible at opening " + std::to_string(trial.eligible_at)).c_str()
+                                    : "eligible at no opening",
+             guard_figures(bench, port, express_class, 848, trial.openings.front()).c_str());
+      check_trial(bench, port, trial, title, false);
+      if (!bench.delivery(trial.head)) release_head(bench, port, trial.head);
+      bench.settle(DRAIN_LIMIT);
+    }
   }
 
   int violations = check_starts(bench, port, first);
@@ -443,6 +451,10 @@ void test_guard_band_permit(Bench &bench) {
   bench.write(reg::sched(port, reg::GATE_CTRL), 0);
   bench.finish(DRAIN_LIMIT);
 }
+
+void test_guard_band_permit(Bench &bench) { guard_band(bench, true, false); }
+
+void test_guard_band_preempt(Bench &bench) { guard_band(bench, false, true); }
 
 // descriptors of a port
 
@@ -511,6 +523,7 @@ const std::vector<TopTest> &top_egress_rule_tests() {
   static const std::vector<TopTest> tests = {
       {"link_fault_discard", test_link_fault_discard, 200000},
       {"guard_band_permit", test_guard_band_permit, 300000},
+      {"guard_band_preempt", test_guard_band_preempt, 300000},
       {"desc_count", test_desc_count, 400000},
   };
   return tests;
