@@ -213,7 +213,7 @@ Every frame leaving a port is matched against the model as before; a preemptable
      - For ``ADD_FRAG_SIZE`` 0 to 3, express frames swept over 20 offsets around the cycle in which a 600-byte preemptable frame reaches its smallest fragment. At least one must wait within a cycle of that cycle (the preemptable frame's start lane moves it by half a cycle). No fragment may be shorter than the smallest one, and the delay may not exceed 20 cycles plus the extra fragment length in words.
      - Case 2 corner case at every ``ADD_FRAG_SIZE``
    * - ``top_sched_gates``
-     - The first frame of a closed express class and of a closed preemptable class starts 11 cycles after its gate opens (7 to the permit, 4 to the line). Mixed traffic of every class and length through a list of four entries, a swap while a 2,000-byte frame is on the line, a class that never opens while other classes pass, a list of ``GCL_DEPTH`` entries and a refused list of ``GCL_DEPTH + 1``. Every frame is checked against the gate windows.
+     - The first frame of a closed express class and of a closed preemptable class starts 11 cycles after its gate opens (7 to the permit, 4 to the line). Mixed traffic of every class and length through a list of four entries, a swap while a 2,000-byte frame is on the line, a class that never opens while other classes pass, a list of ``GCL_DEPTH`` entries and a refused list of ``GCL_DEPTH + 1``. Every express frame must lie in an open window of its class from its permit to its last beat, and every preemptable frame must start in one. Express frames can hold a preemptable frame past its close, so each close that falls on one is added to the model's ``CNT_TX_OVERRUN``.
      - Case 3: gate timing, guard bands, swaps, a swap mid-frame, gates that never open, one and ``GCL_DEPTH`` entries
    * - ``top_sched_r1``
      - A list with every gate open, then a new list closing class 3 for 5 us from its swap time, with a 1,500-byte class 3 frame enqueued about 200 ns before the swap, once with class 3 express and once preemptable with preemption active.

@@ -663,15 +663,17 @@ void run_until_time(Bench &bench, int64_t t) {
   while (now_ns(bench) < t) bench.tick();
 }
 
-// every frame of the port lies in an open window of its class, from its permit to its last beat
-int check_windows(Bench &bench, int port, size_t from, bool whole_frames = true) {
+// every frame of the port lies in an open window of its class, from its permit to its last beat; a frame of
+// a class in cut_classes is checked at its permit only, because express frames can hold it past its close
+int check_windows(Bench &bench, int port, size_t from, bool whole_frames = true, uint8_t cut_classes = 0) {
   int violations = 0;
   for (size_t k = from; k < bench.deliveries.size(); k++) {
     const Delivery &delivery = bench.deliveries[k];
     if (delivery.expected.port != port) continue;
     int traffic_class = delivery.expected.traffic_class;
+    bool whole = whole_frames && !(cut_classes >> traffic_class & 1);
     uint64_t permit = delivery.start_cycle - mm::IDLE_LINE_START;
-    uint64_t last = whole_frames ? delivery.end_cycle - mm::IDLE_LINE_START - 2 : permit;
+    uint64_t last = whole ? delivery.end_cycle - mm::IDLE_LINE_START - 2 : permit;
     for (uint64_t cycle = permit; cycle <= last; cycle++) {
       if (bench.egress.open(port, traffic_class, cycle)) continue;
       if (violations++ < 5) {
@@ -748,7 +750,8 @@ void random_class_traffic(Bench &bench, int port, int frames, uint8_t classes) {
 void test_sched_gates(Bench &bench) {
   start(bench);
   const int port = SCHED_PORT;
-  enable_preemption(bench, port, 0x02);
+  const uint8_t preemptable = 0x02;
+  enable_preemption(bench, port, preemptable);
 
   // class 5 (express) and class 1 (preemptable) closed in the first entry
   int64_t base = round_up(now_ns(bench) + 20 * US, US);
@@ -792,8 +795,11 @@ void test_sched_gates(Bench &bench) {
     bench.error("no frame on the line at the swap");
   random_class_traffic(bench, port, 20, 0xFF);
   bench.settle(DRAIN_LIMIT);
-  int violations = check_windows(bench, port, first);
-  printf("%zu frames checked against the gate windows, %d violations\n", bench.deliveries.size() - first, violations);
+  int violations = check_windows(bench, port, first, true, preemptable);
+  uint64_t overruns = predicted_overruns(bench, port, first);
+  printf("%zu frames checked against the gate windows, %d violations, %llu preemptable frames cut past their close\n",
+         bench.deliveries.size() - first, violations, static_cast<unsigned long long>(overruns));
+  bench.model.add_count(port, TX_OVERRUN, overruns);
 
   // a class that never opens keeps its frames until the gates are disabled
   int64_t base4 = round_up(now_ns(bench) + 6 * US, 1 * US);
