@@ -13,7 +13,7 @@ Targets not met
    * - Target
      - State
    * - Clock at the slow corner (``make synth``)
-     - The layout estimate of the default build is 2,831 ps against 2,560 ps, missed by 271 ps, on paths from an egress reader's frame entry through its bank's read arbitration into other channels' readers (Clock margin at the slow corner, below). The paths came with the read ahead behind a frame of up to four cells and are not mended in this version.
+     - The layout estimate of the default build is 2,856 ps against 2,560 ps, missed by 296 ps, on a path of a stream gate's search in the stream filters and gates, and the egress block misses by 124.7 ps on a path from an editor's frame state into another channel's reader (Clock margin at the slow corner, below). Neither is mended in this version.
    * - Layout of every unit (``make pnr``)
      - ``make pnr`` lays out each unit alone at reduced sizes, and the egress block by its 13 parts (README, section Layout). Every unit and part but the statistics routes clean and meets setup and hold at both corners. The statistics (``nt_stats``, four ports, 256 meters, 179 macros) of this version leave 162 router violations at 30% utilization, 161 of them at the macros' pin edges, and 3,962 at 25%, where setup and hold are also missed at WC (README, section Layout). Before the clear of every tile they routed clean at 30%. The whole four-port egress block (``make pnr-egress``) has not routed clean in its one run: the router stopped with 277 violations and missed setup at WC after global routing by 61.1 ps (entry Egress block layout). No layout figure of the whole bridge is claimed; ``make synth`` gives the synthesis figure of the default build. ``make formal`` proves the properties listed in the test plan, not the whole design.
 
@@ -28,7 +28,7 @@ Weaknesses
    * - Output hold repair of the stream filters and gates
      - The stream filters and gates meet hold at BC on their outputs only with a second hold repair of the outputs against a neighbour 100 ps later than the port delays' (70.2 ps of slack), because the hold repair works on estimates of the clock tree and the routed tree comes out faster. Without it the best of four runs missed by 29.0 ps. The margin of 100 ps was chosen from the 53 ps after the tree in a run stopped in the router and the -29.0 ps of an earlier routed run with the same settings, a drop of 82 ps, and no smaller margin was tried. The whole egress block's layout takes the same repair (entry Egress block layout).
    * - Clock margin at the slow corner
-     - ``make synth`` on this version estimates the layout of the default build at 2,831 ps against 2,560 ps (2,196,948 cells, 456,707 registers), so the clock is missed by 271 ps. Synthesis aims at 96% of the period (tools/README.rst), and the slacks here are against the period. The latest paths run from ``frame_entry`` of one channel's egress reader, which holds the descriptor of a lapsed pick for the read ahead, through the urgency key of its bank requests and the bank's read arbitration into ``read_words``, ``in_flight_link`` and ``in_flight_stale`` of other channels' readers (-222.7 ps in the summary, -325.1 to -296.8 ps for the four latest paths of the estimate). Six listed paths outside the readers keep less than 100 ps: a gate list's admin window from ``window_fresh`` into the scheduler's register read (54.6 ps), kept so that the window is never behind its index (egress unit document), a gate list's ``restart_cycle_close_step`` (62.4 ps), ``swap_cycle_close_step`` (79.5 ps) and ``entry_close_step`` (95.3 ps), the shaper's ``credit`` (89.9 ps) and the read count's ``clear_done`` output (94.3 ps). Every other listed path keeps at least 100.9 ps. The run before, without the deferred count arbiter's tree carrying the cell, missed by 272 ps on a path from a deferred count FIFO's ``read_ptr`` into a read count RAM's read enable (-271.6 ps), which now keeps at least 108.5 ps. Units flattened into the top (the stream filters and gates, the recovery functions and the meters) show only when they hold one of the top's listed paths, so their paths are known only to keep at least the top's worst slack. On the design before the reader's read ahead (with the split) the estimate was 2,664 ps, missed by 104 ps on paths from one channel's reader into another's, and before the clears of every tile, the floored admission limits, the host port's held first word, the gate lists' close of a pending swap, the egress block's ``clear_done`` and the split it was 2,495 ps. The synthesis of the whole design takes more than 11 GB of memory.
+     - ``make synth`` on this version estimates the layout of the default build at 2,856 ps against 2,560 ps (2,269,970 cells, 473,495 registers), so the clock is missed by 296 ps. Synthesis aims at 96% of the period (tools/README.rst), and the slacks here are against the period. The latest path of the whole design runs within a stream gate's search engine, from ``target`` into ``seconds_down`` (``u_classify.u_filter_gate.u_gate``, bank 5), a unit whose RTL did not change since the run before, in which it was not among the latest paths. That run joined equal registers, and this one keeps every equal register of the bridge apart, so that each unit's reset register stays its own (microarchitecture, Reset distribution), which added 16,788 registers. The latest path of the egress block runs from ``in_frame`` of one channel's editor into ``in_flight_link`` of another channel's reader (-124.7 ps). Every other listed path keeps at least 61.2 ps: a gate list's admin window into the scheduler's register read (61.2 ps), ``entry_close_step`` (79.5 ps) and the read count's ``clear_done`` (89.6 ps) keep less than 100 ps. The reset paths from the unit reset registers to the ports keep 103.3 ps (``m_axis_tvalid``) or more by the estimate. The nets of many loads, the unit resets among them, are left unbuffered by synthesis, which counts their buffers as built, so their timing rests on the estimate and on each unit's layout. The run before this version's reset stages and egress changes estimated 2,831 ps, missed by 271 ps on paths from an egress reader's frame entry through its bank's read arbitration into other channels' readers, and earlier versions 2,664 ps and 2,495 ps. Units flattened into the top (the stream filters and gates, the recovery functions and the meters) show only when they hold one of the top's listed paths. The synthesis of the whole design takes more than 11 GB of memory.
    * - Coverage measure
      - ``make coverage`` reports from CI's own runs, in which only the top-level tests run under Verilator, so the unit tests add no coverage data. It reached 98.5% of the RTL's lines (6,611 of 6,710) and 96.9% of its branches (2,678 of 2,764) over the 76 top-level tests, against 90% of each, and hit all 60 cover points (the second ``.ci/run`` under ``taskset -c 0,1`` of the README, section Build and test). The first, before the last changes of the egress block, reached 98.6% and 97.0% (test plan, section Coverage). The earlier count over every unit and top-level test (99.7% and 99.4%, on the release before this one) left 16 arms untaken, so about 67 of the 83 arms that the first of CI's runs left untaken are taken only by unit tests. A branch is every arm of an if, an else-if chain, a case and a conditional operator, counted once for its place in the source. Seven arms begin with a ``return``, which Verilator 5.052 never counts, so they stay missed whatever the tests do (``reduce_step``, ``charged`` and ``family_rows``). The test plan lists the untaken arms by file.
    * - Unknown values accepted by the layout equivalence check
@@ -80,7 +80,7 @@ Weaknesses
    * - Proofs of the invariants
      - The invariants are proved at reduced sizes and widths, which each job takes by editing its own copy of the package: four cells a bank for the buffer's free list and for the read counts, two recovery functions with histories of 2 and 4 and sequence numbers of 3 and 4 bits, meter rates, bursts and lengths of 3 to 7 bits, two meters with 3-bit bursts for the forwarding, and two classes with four and eight descriptors for the class queues. At the design's widths the meter property was not decided in 10 minutes. The class queue is proved with its free list's outputs cut, and the free list on its own, each on the other's property (test plan, section Formal proofs). The class queue proof assumes that a reader takes a discard only while it holds no frame that has not started. Without that assumption a frame that a reader holds can keep a link to a discarded frame that has been freed, and handing it back then puts the freed descriptor back in its class. The reader asks for discards only while every frame it holds is on the wire (``want_discard``), and at a link fault it first hands back the frames that have not started. The assumption is not proved of the reader itself, and the return checker asserts it in every simulation (``discard_behind_started``). Not proved: the order of one queue's frames through the egress reader, recovery with the match algorithm, the reset timer or the latent error test, and the meter's elapsed times. In simulation the recovery is checked frame by frame by its decision rules and by the forwarding of its state (``a_slot_on_latest``), not over a history.
    * - Transmit gap after a short last cell
-     - A reader asks for its next frame in the cycle after its frame's last read is granted, and the next frame's first read of a bank can follow the last read there in the cycle it returns, so the next frame's first cell is in the ring 7 cycles after that grant. A last cell granted with a rank of 4 or more therefore leaves a frame whose R-TAG is stripped one cycle to spare and any other frame two (unit document, section Transmit gap), and a last cell is urgent one cell sooner than other cells, which gives it a margin of 4 ranks in the eight-port build. The reader checker asserts the leads in every test (``last_read_in_time``, ``next_frame_in_time``). Behind a frame of up to four cells, which is picked behind only at its start, the frame behind is read ahead from the peek of a lapsed pick, so in the eight-port build its first reads have 4 cycles behind an 8-beat frame to be granted with a cycle to spare for a stripped frame. The first 2 of those cycles are not urgent, because the frame ahead still waits for its MAC, so other lines' urgent reads go first, and by reasoning more than four lines whose next frames ask one bank for their first cells in the same cycles cannot all keep the spare cycle, and nine lines in step behind 8-beat frames on one bank could leave a stripped frame late. The spare cycle is measured, not asserted: the testbench reports the fewest rank of a next frame's first read at its grant, and a rank of 4 keeps it. Every scenario of ``make test-egress``, ``make test-egress_4p`` and the strip and third-cell tests kept it under the default simulator (fewest rank 4, in ``make test-egress_strip``), but ``make test-egress_strip``, in which every line starts together and sends the same sizes, granted such a read with a rank of 3 under Verilator at seed 1 and under the default simulator at seed 2: the frame was on time with no cycle to spare, and no frame was late. In the four-port build the last cell of a three-cell frame (65 to 96 bytes) needs the link of the first cell and becomes urgent in the cycle before the sop, with a slack of ``1 + n`` cycles against a worst wait of 4, so the checker holds that frame to leads 2 cycles shorter, and the frame behind it is read ahead only once that cell is granted. In the four-port steady state, lines that end frames on a bank with a short last cell can pass a cell there three times, and a pass at a frame boundary is not covered by the four-port margins (section Urgent wait).
+     - A reader asks for its next frame in the cycle after its frame's last read is granted, and the next frame's first read of a bank can follow the last read there in the cycle it returns, so the next frame's first cell is in the ring 7 cycles after that grant. A last cell granted with a rank of 4 or more therefore leaves a frame whose R-TAG is stripped one cycle to spare and any other frame two (unit document, section Transmit gap), and a last cell is urgent one cell sooner than other cells, which gives it a margin of 4 ranks in the eight-port build. The reader checker asserts the leads in every test (``last_read_in_time``, ``next_frame_in_time``). Behind a frame of up to four cells, which is picked behind only at its start, the frame behind is read ahead from the peek of a lapsed pick, so in the eight-port build its first reads have 4 cycles behind an 8-beat frame to be granted with a cycle to spare for a stripped frame. The first 2 of those cycles are not urgent, because the frame ahead still waits for its MAC, so other lines' urgent reads go first, and by reasoning more than four lines whose next frames ask one bank for their first cells in the same cycles cannot all keep the spare cycle, and nine lines in step behind 8-beat frames on one bank could leave a stripped frame late. The spare cycle is measured, not asserted: the testbench reports the fewest rank of a next frame's first read at its grant, and a rank of 4 keeps it. Every scenario of ``make test-egress``, ``make test-egress_4p`` and the strip and third-cell tests kept it under the default simulator (fewest rank 4, in ``make test-egress_strip``), but ``make test-egress_strip``, in which every line starts together and sends the same sizes, granted such a read with a rank of 3 under Verilator at seed 1 and under the default simulator at seed 2: the frame was on time with no cycle to spare, and no frame was late. When the pick at the start of a frame of up to four cells takes another frame than the one read ahead from the peek, the read ahead is dropped and the new frame's first reads are asked for 2 cycles after the pick, as without the peek, so behind an 8-beat frame they have 3 cycles to be granted for a frame that keeps its R-TAG. In the reset scenario of ``make test-egress_seed21`` under the default simulator, a 580-byte frame picked in place of a 1,024-byte frame read ahead behind a 60-byte frame had two of its first cells passed for 3 cycles and granted at rank 2, and its sop came 3 cycles after the eop, one cycle late. The test stays in with its seed, fails and is listed in ``dv/known_failures.txt``. In the four-port build the last cell of a three-cell frame (65 to 96 bytes) needs the link of the first cell and becomes urgent in the cycle before the sop, with a slack of ``1 + n`` cycles against a worst wait of 4, so the checker holds that frame to leads 2 cycles shorter, and the frame behind it is read ahead only once that cell is granted. In the four-port steady state, lines that end frames on a bank with a short last cell can pass a cell there three times, and a pass at a frame boundary is not covered by the four-port margins (section Urgent wait).
    * - Bank reads of a frame whose tag is popped
      - The editor of a frame whose C-tag is popped takes the low half of the next stored word with each beat, so it needs every cell one beat sooner than its stored words say. The reader counts the words of such a frame's own cells from the editor's need from its sop load and before it, and ``urgent_read_in_time`` checks every urgent grant of the head frame, from the cycle before its sop, against that need. In the four-port build a popped frame's third cell is asked for and urgent from the cycle before the sop with 8 words ahead of the editor's need, so five such requests meeting at one bank are served in exactly their 5 cycles, the last with 4 words ahead: in time, with no margin. No test has driven that grant to exactly 4 words ahead: over the pop scenario of ``make test-egress_4p`` (416 urgent grants of popped third cells) and the third-cell scenario the fewest was 6 and 7, under both simulators, with no underrun.
    * - Bank read wait in the four-port build
