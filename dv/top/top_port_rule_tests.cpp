@@ -12,6 +12,7 @@
 #include "frame_builder.h"
 #include "ptp_frames.h"
 #include "stream_frames.h"
+#include "top_recovery.h"
 #include "top_tests.h"
 
 namespace nt {
@@ -21,7 +22,6 @@ namespace {
 constexpr int FCS_BYTES = 4;
 constexpr uint64_t DRAIN_LIMIT = 60000;
 constexpr uint64_t BROADCAST = 0xFFFFFFFFFFFFull;
-constexpr uint32_t ENABLE_BIT = 1u << 31;
 
 uint64_t next_payload_id = 0x9000000;
 
@@ -337,37 +337,6 @@ uint64_t recovery_destination(int stream) {
   return 0x02CD00000000ull + static_cast<uint64_t>(stream);
 }
 
-void write_recovery(Bench &bench, uint32_t function, bool match, int history) {
-  std::array<uint32_t, 8> data{};
-  data[0] = (match ? 1u : 0) | static_cast<uint32_t>(history) << 8 | 2u << 16;
-  bench.table(TABLE_RECOVERY, OP_WRITE, function, data);
-}
-
-void read_recovery(Bench &bench, uint32_t function) {
-  for (bool individual : {false, true}) {
-    std::array<uint32_t, 8> data{};
-    data[7] = individual ? 1 : 0;
-    bench.table(TABLE_RECOVERY, OP_READ, function, data);
-  }
-}
-
-void recovery_stream(Bench &bench, int stream, uint32_t handle, const HandleRecord &record) {
-  uint64_t mac = recovery_destination(stream);
-  bench.add_static(mac, 1, 1u << LISTENER);
-  std::array<uint32_t, 8> key{};
-  key[0] = static_cast<uint32_t>(mac);
-  key[1] = static_cast<uint32_t>(mac >> 32 & 0xFFFF) | 1u << 16;
-  bench.write(reg::ID_KEY_CTRL, KEY_NULL);
-  bench.write(reg::ID_KEY_PORTS, 0);
-  bench.write(reg::ID_KEY_HANDLE, handle);
-  bench.table(TABLE_STREAM, OP_ADD, 0, key);
-  std::array<uint32_t, 8> words{};
-  words[0] = record.filter;
-  words[2] = record.individual | (record.individual_valid ? ENABLE_BIT : 0);
-  words[3] = record.recovery | (record.recovery_valid ? ENABLE_BIT : 0);
-  bench.table(TABLE_STREAM, OP_WRITE, HANDLE_RECORD_BASE + handle, words);
-}
-
 void send_numbered(Bench &bench, int stream, int number) {
   std::vector<uint8_t> data = udp_frame(recovery_destination(stream), station_mac(TALKER), 96, next_payload_id++);
   bench.send(TALKER, line_frame(with_rtag(data, static_cast<uint16_t>(number))));
@@ -387,28 +356,30 @@ void test_frer_match_history(Bench &bench) {
   HandleRecord record;
   record.recovery_valid = true;
   record.recovery = SEQUENCE_FUNCTION;
-  recovery_stream(bench, 0, 60, record);
+  recovery_stream(bench, recovery_destination(0), LISTENER, 60, record);
   record = HandleRecord();
   record.individual_valid = true;
   record.individual = INDIVIDUAL_FUNCTION;
-  recovery_stream(bench, 1, 61, record);
+  recovery_stream(bench, recovery_destination(1), LISTENER, 61, record);
   record = HandleRecord();
   record.recovery_valid = true;
   record.recovery = VECTOR_FUNCTION;
-  recovery_stream(bench, 2, 62, record);
+  recovery_stream(bench, recovery_destination(2), LISTENER, 62, record);
 
   int number = 700;
   for (int history : {8, 26, 30}) {
     write_recovery(bench, SEQUENCE_FUNCTION, true, history);
     write_recovery(bench, INDIVIDUAL_FUNCTION, true, history);
     write_recovery(bench, VECTOR_FUNCTION, false, history);
-    for (uint32_t function : functions) read_recovery(bench, function);
+    for (uint32_t function : functions)
+      for (bool individual : {false, true}) read_recovery(bench, function, individual);
 
     // the pass that clears TakeAny, then the next number and its duplicate
     for (int step : {0, 1, 1}) {
       for (int stream = 0; stream < 3; stream++) send_numbered(bench, stream, number + step);
       bench.settle(DRAIN_LIMIT);
-      for (uint32_t function : functions) read_recovery(bench, function);
+      for (uint32_t function : functions)
+        for (bool individual : {false, true}) read_recovery(bench, function, individual);
     }
     for (uint32_t function : functions) bench.check_family(FAMILY_RECOVERY, static_cast<int>(function));
     number += 1000;

@@ -7,6 +7,7 @@
 #include "bench.h"
 #include "frame_builder.h"
 #include "stream_frames.h"
+#include "top_recovery.h"
 #include "top_tests.h"
 
 namespace nt {
@@ -20,7 +21,6 @@ constexpr int PREEMPTABLE_PCP = 1;
 constexpr uint8_t PREEMPTABLE_CLASSES = 0x0F;
 constexpr int PREEMPTION_DELAY_BOUND = 20;
 constexpr int IDLE_PORT_START = 12;
-constexpr uint32_t ENABLE_BIT = 1u << 31;
 
 uint64_t next_payload_id = 0x7000000;
 
@@ -564,35 +564,6 @@ uint64_t recovery_destination(int stream) {
   return 0x02CC00000000ull + static_cast<uint64_t>(stream);
 }
 
-void write_recovery(Bench &bench, uint32_t function, bool match, int history, bool take_no_sequence) {
-  std::array<uint32_t, 8> data{};
-  data[0] = (match ? 1u : 0) | (take_no_sequence ? 2u : 0) | static_cast<uint32_t>(history) << 8 | 2u << 16;
-  bench.table(TABLE_RECOVERY, OP_WRITE, function, data);
-}
-
-void read_recovery(Bench &bench, uint32_t function, bool individual) {
-  std::array<uint32_t, 8> data{};
-  data[7] = individual ? 1 : 0;
-  bench.table(TABLE_RECOVERY, OP_READ, function, data);
-}
-
-void recovery_stream(Bench &bench, int stream, uint32_t handle, const HandleRecord &record) {
-  uint64_t mac = recovery_destination(stream);
-  bench.add_static(mac, 1, 1u << LISTENER);
-  std::array<uint32_t, 8> key{};
-  key[0] = static_cast<uint32_t>(mac);
-  key[1] = static_cast<uint32_t>(mac >> 32 & 0xFFFF) | 1u << 16;
-  bench.write(reg::ID_KEY_CTRL, KEY_NULL);
-  bench.write(reg::ID_KEY_PORTS, 0);
-  bench.write(reg::ID_KEY_HANDLE, handle);
-  bench.table(TABLE_STREAM, OP_ADD, 0, key);
-  std::array<uint32_t, 8> words{};
-  words[0] = record.filter;
-  words[2] = record.individual | (record.individual_valid ? ENABLE_BIT : 0);
-  words[3] = record.recovery | (record.recovery_valid ? ENABLE_BIT : 0);
-  bench.table(TABLE_STREAM, OP_WRITE, HANDLE_RECORD_BASE + handle, words);
-}
-
 // the groups of one distance, numbered from `base`, each frame with the outcome the recovery rules give when it
 // sees the decision of the frame before it
 std::vector<RecoveryGroup> recovery_groups(int base) {
@@ -645,14 +616,14 @@ void test_frer_back_to_back(Bench &bench) {
     record = HandleRecord();
     record.recovery_valid = true;
     record.recovery = static_cast<uint32_t>(stream);
-    recovery_stream(bench, stream, 40 + static_cast<uint32_t>(stream), record);
+    recovery_stream(bench, recovery_destination(stream), LISTENER, 40 + static_cast<uint32_t>(stream), record);
   }
   record = HandleRecord();
   record.individual_valid = true;
   record.individual = INDIVIDUAL;
   record.recovery_valid = true;
   record.recovery = SEQUENCE_BEHIND;
-  recovery_stream(bench, INDIVIDUAL, 40 + INDIVIDUAL, record);
+  recovery_stream(bench, recovery_destination(INDIVIDUAL), LISTENER, 40 + INDIVIDUAL, record);
 
   std::map<uint64_t, uint64_t> picks;
   bench.model.on_pick = [&](const RxFrame &frame, uint64_t cycle) { picks[frame.id] = cycle; };
