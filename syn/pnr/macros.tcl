@@ -68,7 +68,8 @@ set grid 0.144
 # into the core. A macro cuts the stripes that it covers, but a pair just west of the pin edge stays and
 # hems the pins in: in the stream filters and gates every column whose edge lay 0.07 um east of a pair
 # left about 2,200 router faults at its pins, and every column whose edge lay inside a pair none. The
-# edge is therefore moved west, a grid step at a time, into a pair.
+# edge is therefore moved west, a grid step at a time, into a pair, or where that leaves too narrow a
+# channel, east into the first pair past the channel.
 set stripe_pitch 5.4
 set stripe_start 0.240
 set inside_min 0.072
@@ -80,24 +81,33 @@ proc stripe_offset {x origin pitch} {
 }
 set stripe_origin [expr {$core_x + $stripe_start}]
 
+proc stripe_pair {x step column} {
+  upvar stripe_origin origin stripe_pitch pitch inside_min low inside_max high
+  set steps 0
+  while {[stripe_offset $x $origin $pitch] < $low - 1e-6 || [stripe_offset $x $origin $pitch] > $high + 1e-6} {
+    set x [expr {$x + $step}]
+    if {[incr steps] > 2 * $pitch / abs($step)} {
+      error "no pin edge inside a supply stripe pair found for column $column"
+    }
+  }
+  return $x
+}
+
 set index 0
 set east_of_last $core_x
 foreach entry $macros {
   set column [expr {$index / $rows}]
   set row [expr {$index % $rows}]
-  set x [expr {$core_x + ($column + 1) * $slot_w - $width - $halo_x}]
-  set x [expr {floor(($x - $phase) / $grid) * $grid + $phase}]
-  set steps 0
-  while {[stripe_offset $x $stripe_origin $stripe_pitch] < $inside_min - 1e-6
-      || [stripe_offset $x $stripe_origin $stripe_pitch] > $inside_max + 1e-6} {
-    set x [expr {$x - $grid}]
-    if {[incr steps] > 2 * $stripe_pitch / $grid} {
-      error "no pin edge inside a supply stripe pair found for column $column"
-    }
-  }
   if {$row == 0} {
-    if {$x - $east_of_last < $channel} {
-      error "column $column leaves a channel of [format %.2f [expr {$x - $east_of_last}]] um"
+    set x [expr {$core_x + ($column + 1) * $slot_w - $width - $halo_x}]
+    set x [expr {floor(($x - $phase) / $grid) * $grid + $phase}]
+    set x [stripe_pair $x [expr {-$grid}] $column]
+    if {$x - $east_of_last < $channel - 1e-6} {
+      set x [expr {ceil(($east_of_last + $channel - $phase) / $grid - 1e-6) * $grid + $phase}]
+      set x [stripe_pair $x $grid $column]
+    }
+    if {$x + $width + $halo_x > $core_x + $core_w + 1e-6} {
+      error "column $column runs [format %.2f [expr {$x + $width + $halo_x - $core_x - $core_w}]] um past the core"
     }
     set east_of_last [expr {$x + $width}]
   }

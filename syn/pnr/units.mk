@@ -1,5 +1,5 @@
 # Units laid out one at a time: top module, parameters, core utilization in percent and, where set, the
-# hold repair margin and the neighbours' clock latency for the port delays, both in ps. Units that are
+# hold repair margin and the neighbours' clock latency for the port delays at WC, both in ps. Units that are
 # mostly RAM macros get a lower utilization, because the macros' pins sit close together on one edge and
 # need routing room in front of it, and the register file's 6,357 ports and the ingress's 17,937 need the
 # die's edge.
@@ -34,8 +34,9 @@ PNR_UTIL_fdb = 25
 PNR_TOP_streamid = nt_stream_id
 PNR_PARAMS_streamid = NUM_PORTS=4 STREAM_TABLE_SIZE=1024
 # At 20% the table with the clear of every tile left 234 router faults, 232 of them at the macros' pin
-# edges, where the global route stayed over capacity, so the core is larger.
-PNR_UTIL_streamid = 15
+# edges, where the global route stayed over capacity, so the core is larger. At 15% the hold buffers that
+# bring the inputs past a tree of 377 to 395 ps left the global route over capacity at a macro column.
+PNR_UTIL_streamid = 12
 
 PNR_TOP_filter = nt_filter_gate
 PNR_PARAMS_filter = METER_COUNT=256 GCL_DEPTH=16
@@ -44,22 +45,30 @@ PNR_UTIL_filter = 30
 # the port delays follow a neighbour 436 ps later, and hold is repaired to 30 ps, as for the buffer.
 PNR_NEIGHBOUR_LATENCY_filter = 436
 PNR_HOLD_MARGIN_filter = 30
-# The neighbour latency serves both corners, and the routed tree is faster at BC than its estimate after
-# the tree is built, so outputs whose hold met there by 53 ps missed by 29 ps once routed. The outputs are
-# therefore repaired once more against a neighbour 100 ps later (port_hold.tcl).
+# The late neighbour latency times the outputs' hold at both corners, and the routed tree is faster at BC
+# than its estimate after the tree is built, so outputs whose hold met there by 53 ps missed by 29 ps once
+# routed. The outputs are therefore repaired once more against a neighbour 100 ps later (port_hold.tcl).
 PNR_PORT_HOLD_MARGIN_filter = 100
 
 PNR_TOP_meter = nt_meter
 PNR_PARAMS_meter = METER_COUNT=256
-PNR_UTIL_meter = 40
+# At 40% the slots of its four macro columns were 3 um wider than a macro and its channel, less than the
+# 5.4 um between supply stripe pairs, so a pin edge could not be moved into a pair.
+PNR_UTIL_meter = 35
 
 PNR_TOP_frer = nt_frer
 PNR_PARAMS_frer = FRER_HISTORY=2
-PNR_UTIL_frer = 30
+# at 30% the core of this version gave 8 macro columns slots of 25.2 um, short of the 27 um that a column
+# with its pin edge in a supply stripe pair takes with its channel
+PNR_UTIL_frer = 23
+# repaired to 0 ps, a register-to-register path of the routed layout missed hold at BC by 6.7 ps
+PNR_HOLD_MARGIN_frer = 30
 
 PNR_TOP_buffer = nt_buffer
 PNR_PARAMS_buffer = NUM_PORTS=4 POOL_CELLS=4096
-PNR_UTIL_buffer = 40
+# A column whose pin edge lies in a supply stripe pair takes 27 um with its channel, and at 40% the core
+# of this version gave 18 columns slots of 23.6 um.
+PNR_UTIL_buffer = 34
 # as for the statistics, whose clock tree over 179 macros had 266 ps of skew
 PNR_HOLD_MARGIN_buffer = 30
 # The buffer's own tree reaches its earliest registers 352 to 382 ps after the edge at the slow corner,
@@ -106,7 +115,9 @@ PNR_UTIL_egress_remark = 40
 
 PNR_TOP_egress_queue = nt_egress_queue
 PNR_PARAMS_egress_queue =
-PNR_UTIL_egress_queue = 30
+# at 30% the core of this version gave 14 macro columns slots of 23.4 um, short of the 27 um that a column
+# with its pin edge in a supply stripe pair takes with its channel
+PNR_UTIL_egress_queue = 22
 
 PNR_TOP_egress_reader = nt_egress_reader
 PNR_PARAMS_egress_reader = NUM_BANKS=2 START_CELLS=2 PREEMPTABLE=1 KEY_W=8
@@ -130,7 +141,9 @@ PNR_UTIL_egress_arb = 40
 
 PNR_TOP_egress_count = nt_egress_read_count
 PNR_PARAMS_egress_count = CELLS_PER_BANK=32768
-PNR_UTIL_egress_count = 30
+# at 30% the core of this version gave 20 macro columns slots of 24.5 um, short of the 27 um that a column
+# with its pin edge in a supply stripe pair takes with its channel
+PNR_UTIL_egress_count = 24
 
 PNR_TOP_regs = nt_regs
 PNR_PARAMS_regs = NUM_PORTS=4 STREAM_TABLE_SIZE=1024 METER_COUNT=256 FRER_HISTORY=2 GCL_DEPTH=16
@@ -138,7 +151,9 @@ PNR_UTIL_regs = 10
 
 PNR_TOP_stats = nt_stats
 PNR_PARAMS_stats = NUM_PORTS=4 METER_COUNT=256
-PNR_UTIL_stats = 30
+# At 30% the core of this version held 17 macro columns of 11 only without their pin edges in the supply
+# stripe pairs, which put a column 27 um after the one before, so the core is larger and takes 15 columns.
+PNR_UTIL_stats = 27
 # Hold is repaired to 30 ps, because the clock tree over 179 macros has 266 ps of skew and the routed
 # wires left a macro's read data 13 ps short of hold at WC after a repair to 0 ps.
 PNR_HOLD_MARGIN_stats = 30
