@@ -15,7 +15,7 @@ Targets not met
    * - Clock at the slow corner (``make synth``)
      - The layout estimate of the default build is 2,856 ps against 2,560 ps, missed by 296 ps, on a path of a stream gate's search in the stream filters and gates, and the egress block misses by 124.7 ps on a path from an editor's frame state into another channel's reader (Clock margin at the slow corner, below). Neither is mended in this version.
    * - Layout of every unit (``make pnr``)
-     - ``make pnr`` lays out each unit alone at reduced sizes, and the egress block by its 13 parts (README, section Layout). Every unit and part but the statistics routes clean and meets setup and hold at both corners. The statistics (``nt_stats``, four ports, 256 meters, 179 macros) of this version leave 162 router violations at 30% utilization, 161 of them at the macros' pin edges, and 3,962 at 25%, where setup and hold are also missed at WC (README, section Layout). Before the clear of every tile they routed clean at 30%. The whole four-port egress block (``make pnr-egress``) has not routed clean in its one run: the router stopped with 277 violations and missed setup at WC after global routing by 61.1 ps (entry Egress block layout). No layout figure of the whole bridge is claimed; ``make synth`` gives the synthesis figure of the default build. ``make formal`` proves the properties listed in the test plan, not the whole design.
+     - ``make pnr`` lays out each unit alone at reduced sizes, and the egress block by its 13 parts, against the port delay budget of README, section Port delays. Every unit and part was laid out once on this version, and 21 of them meet every target. Six route clean and are proved equal but miss setup at WC: the stream filters and gates by 501.8 ps on the response output ``rsp`` (351.6 ps on ``time_in.now``), the egress class queue by 325.0 ps on ``pop_desc``, the egress read counts by 137.1 ps from ``read_valid``, the egress bank read arbiter by 108.0 ps on its combinational path from a request key to a grant, the statistics by 50.6 ps and the ingress by 25.0 ps on inputs padded for hold (``events``, ``rx.data``). The buffer's hold repair stopped at the flow's limit of 55,432 buffers and left hold missed by 561.3 ps at WC and 261.9 ps at BC and setup by 107.9 ps at WC after global routing, and its run was stopped before the router, so it has no routed, DRC or equivalence figure. Each miss had one run on this budget. The units whose inputs are padded have clock trees that place their capture registers late (the stream filters and gates 620 to 1,059 ps, the buffer 401 to 768 ps, the statistics 434 to 757 ps), and the one minimum input delay of 80 ps, the fast corner's value, also serves WC. The whole four-port egress block (``make pnr-egress``) was not laid out on this budget, and its one earlier run stopped in the router with 277 violations (entry Egress block layout). No layout figure of the whole bridge is claimed; ``make synth`` gives the synthesis figure of the default build. ``make formal`` proves the properties listed in the test plan, not the whole design.
 
 Weaknesses
 ==========
@@ -26,17 +26,17 @@ Weaknesses
    * - Item
      - Reason
    * - Output hold repair of the stream filters and gates
-     - The stream filters and gates meet hold at BC on their outputs only with a second hold repair of the outputs against a neighbour 100 ps later than the port delays' (70.2 ps of slack), because the hold repair works on estimates of the clock tree and the routed tree comes out faster. Without it the best of four runs missed by 29.0 ps. The margin of 100 ps was chosen from the 53 ps after the tree in a run stopped in the router and the -29.0 ps of an earlier routed run with the same settings, a drop of 82 ps, and no smaller margin was tried. The whole egress block's layout takes the same repair (entry Egress block layout).
+     - The stream filters and gates meet hold at BC on their outputs only with a second hold repair of the outputs against a neighbour 100 ps later than the port delays' (12.3 ps of slack at BC in the run of this version, against an output minimum delay of -80 ps), because the hold repair works on estimates of the clock tree and the routed tree comes out faster. Without it the best of four runs missed by 29.0 ps. The margin of 100 ps was chosen from the 53 ps after the tree in a run stopped in the router and the -29.0 ps of an earlier routed run with the same settings, a drop of 82 ps, and no smaller margin was tried. The whole egress block's layout takes the same repair (entry Egress block layout).
    * - Clock margin at the slow corner
      - ``make synth`` on this version estimates the layout of the default build at 2,856 ps against 2,560 ps (2,269,970 cells, 473,495 registers), so the clock is missed by 296 ps. Synthesis aims at 96% of the period (tools/README.rst), and the slacks here are against the period. The latest path of the whole design runs within a stream gate's search engine, from ``target`` into ``seconds_down`` (``u_classify.u_filter_gate.u_gate``, bank 5), a unit whose RTL did not change since the run before, in which it was not among the latest paths. That run joined equal registers, and this one keeps every equal register of the bridge apart, so that each unit's reset register stays its own (microarchitecture, Reset distribution), which added 16,788 registers. The latest path of the egress block runs from ``in_frame`` of one channel's editor into ``in_flight_link`` of another channel's reader (-124.7 ps). Every other listed path keeps at least 61.2 ps: a gate list's admin window into the scheduler's register read (61.2 ps), ``entry_close_step`` (79.5 ps) and the read count's ``clear_done`` (89.6 ps) keep less than 100 ps. The reset paths from the unit reset registers to the ports keep 103.3 ps (``m_axis_tvalid``) or more by the estimate. The nets of many loads, the unit resets among them, are left unbuffered by synthesis, which counts their buffers as built, so their timing rests on the estimate and on each unit's layout. The run before this version's reset stages and egress changes estimated 2,831 ps, missed by 271 ps on paths from an egress reader's frame entry through its bank's read arbitration into other channels' readers, and earlier versions 2,664 ps and 2,495 ps. Units flattened into the top (the stream filters and gates, the recovery functions and the meters) show only when they hold one of the top's listed paths. The synthesis of the whole design takes more than 11 GB of memory.
    * - Coverage measure
      - ``make coverage`` reports from CI's own runs, in which only the top-level tests run under Verilator, so the unit tests add no coverage data. It reached 98.5% of the RTL's lines (6,611 of 6,710) and 96.9% of its branches (2,678 of 2,764) over the 76 top-level tests, against 90% of each, and hit all 60 cover points (the second ``.ci/run`` under ``taskset -c 0,1`` of the README, section Build and test). The first, before the last changes of the egress block, reached 98.6% and 97.0% (test plan, section Coverage). The earlier count over every unit and top-level test (99.7% and 99.4%, on the release before this one) left 16 arms untaken, so about 67 of the 83 arms that the first of CI's runs left untaken are taken only by unit tests. A branch is every arm of an if, an else-if chain, a case and a conditional operator, counted once for its place in the source. Seven arms begin with a ``return``, which Verilator 5.052 never counts, so they stay missed whatever the tests do (``reduce_step``, ``charged`` and ``family_rows``). The test plan lists the untaken arms by file.
    * - Unknown values accepted by the layout equivalence check
      - The equivalence check of a routed unit lets an output or net that the reference's findings name as unknown take any value. In ``make pnr-eq-ingress`` these are the request outputs of channels 9 to 16, which the ingress laid out alone leaves undriven because the request interface takes its default size of 17 channels at four ports. A check of a copy of the routed netlist limited to the 9 driven channels showed every driven output equal under the strict rule, and that check is not a make target. In ``make pnr-eq-streamid`` it is the read one entry past the end of the cuckoo path in ``nt_stream_id_path`` (``move_dest``), whose value the select on the last index discards in every state the path reaches, by a reading of the RTL, not by a proof. Under the strict rule the check of the routed stream identification had no answer at a budget of 900 seconds, also for the layout of this version. The host port and the port have ``unique case`` statements whose unlisted values the reference leaves unknown, so ``make pnr-eq-host`` and ``make pnr-eq-port`` take the same rule. Copies of those two checks under the strict rule, which are not make targets, proved the routed netlists of this version equal. In ``make pnr-eq-buffer`` the unknowns are the outputs of lines 9 to 16 and of banks 2 and 3, which the four-port buffer laid out alone leaves undriven because its interfaces take their default sizes, and the read of a line's three-entry bank queue at the fourth value of its pointer, which the pointer never takes after reset, by a reading of the RTL. No strict check of the buffer was run. In ``make pnr-eq-filter`` it is the read of the 9-entry ``no_match_drop`` by a 4-bit index, by a register read address in ``nt_filter_gate`` and by a frame's port in ``nt_stream_filter``, which synthesis flags as able to pass the end. Only mapped register addresses and ports 0 to 8 reach it, by a reading of the RTL, not by a proof, and the routed filter was not checked under the strict rule. In ``make pnr-eq-egress`` it is the reads that synthesis flags as able to pass the end of ``credit`` in ``nt_sched_regs`` and of the operands of ``nt_gate_start``'s bit-serial steps, which were not checked further.
-   * - Port delays of units with a deep clock tree
-     - The buffer's port delays are given against a virtual clock with a source latency of 252 ps (syn/pnr/units.mk), taken from its own tree at the slow corner, because a neighbour on the chip's tree is taken to reach its registers no sooner than the buffer does. No neighbour has been laid out beside it and the chip's tree is not built, so the value is not confirmed. One value serves both corners, while the tree at BC is about half as deep, so the BC hold check of the inputs (195.3 ps of slack in the layout of this version) is timed against a later neighbour than a BC one would be. Scaled like the tree, the slack would be about 69 ps, by reasoning, not by a run. The register file macro has timing at one corner only, so the BC hold of RAM read paths assumes the macro is no faster at BC.
+   * - Port delays of the unit layouts
+     - Units are laid out against the budget of README, section Port delays. No step checks that the units of the bridge keep joined pins within the 0.4 mm that the wire's 300 ps allows, because the bridge is not laid out whole. The fast corner's minimum input delay of 80 ps also serves WC, and a neighbour latency's early value is taken as half its WC value without a measurement, so inputs are padded for hold beyond what a slow neighbour needs, which costs setup on the padded inputs. Two units that both have a neighbour latency are not covered when joined to each other. Combinational paths from an input to an output get 800 ps by an exception and are timed whole only by ``make synth``, for setup at WC.
    * - Egress block layout
-     - ``make pnr`` lays out the 13 modules that the egress block instantiated before its split, each alone (README, section Layout), because the layout of the whole block (``make pnr-egress``, four ports with a pool of 4,096 cells and 512 descriptors a port) has not routed clean. Its one run, resumed from its own global route after the machine ran out of memory in the router, stopped with 277 router violations, 201 of them in the channel west of one macro column near the die's bottom edge, and the extraction refused the layout, so it gives no routed timing. After global routing it missed setup at WC by 61.1 ps on a path within channel 2 from the reader's frame entry into the editor's data register, a path between two parts that their own layouts do not time, and by 31.8 ps on an editor's output against the port delay of 850 ps. ``make pnr-eq-egress`` proved its routed netlist equal to the RTL in 247 seconds, with the reads past the end that the entry Unknown values accepted by the layout equivalence check names taken as free. The part runs time each part against the SDC's port delays alone. The tightest part boundary there is the bank read arbiter's combinational path from a request key to a grant, 17.2 ps of setup slack at WC against an input and an output delay of 850 ps each. The read counts and the class queue have clock trees of up to 707 and 608 ps, and their inputs meet hold against the real clock's minimum delay of 200 ps, which the buffer's run showed to be optimistic beside so deep a tree. The host's scheduler and editor, the express readers and the editors and R-TAG stages of ports 1 to 3 are forms of the laid-out modules that differ by a constant and are not laid out. A synthesis of the whole ``nt_egress`` alone misses the clock on a path from an input of the time interface into a gate list's restart engine, which the port's input delay of 850 ps starts late: by 311 ps from ``time_in.step_ns`` at the full sizes (481,178 cells) and by 292 ps from ``time_in.jump`` at the layout's sizes (458,546 cells). In the bridge these inputs come from the time base's registers (``step_ns_next`` through the adder of the entry below), and in ``make synth`` the latest listed path from ``step_ns_next``, into a gate list's ``entry_close_step``, keeps 97.5 ps. The reduced pool and descriptor count are built only by that layout and by ``make test-egress_4p_reduced``, which runs the fill, random and reset scenarios of the testbench.
+     - ``make pnr`` lays out the 13 modules that the egress block instantiated before its split, each alone (README, section Layout), because the layout of the whole block (``make pnr-egress``, four ports with a pool of 4,096 cells and 512 descriptors a port) has not routed clean. Its one run, resumed from its own global route after the machine ran out of memory in the router, stopped with 277 router violations, 201 of them in the channel west of one macro column near the die's bottom edge, and the extraction refused the layout, so it gives no routed timing. After global routing it missed setup at WC by 61.1 ps on a path within channel 2 from the reader's frame entry into the editor's data register, a path between two parts that their own layouts do not time, and by 31.8 ps on an editor's output against the port delay of 850 ps. ``make pnr-eq-egress`` proved its routed netlist equal to the RTL in 247 seconds, with the reads past the end that the entry Unknown values accepted by the layout equivalence check names taken as free. The part runs time each part against the SDC's port delays alone. Against the port delay budget the bank read arbiter misses setup by 108.0 ps on its combinational path from a request key to a grant, the class queue by 325.0 ps on ``pop_desc`` and the read counts by 137.1 ps from ``read_valid`` (Layout of every unit, above). The host's scheduler and editor, the express readers and the editors and R-TAG stages of ports 1 to 3 are forms of the laid-out modules that differ by a constant and are not laid out. A synthesis of the whole ``nt_egress`` alone misses the clock on a path from an input of the time interface into a gate list's restart engine, which the port's input delay of 850 ps starts late: by 311 ps from ``time_in.step_ns`` at the full sizes (481,178 cells) and by 292 ps from ``time_in.jump`` at the layout's sizes (458,546 cells). In the bridge these inputs come from the time base's registers (``step_ns_next`` through the adder of the entry below), and in ``make synth`` the latest listed path from ``step_ns_next``, into a gate list's ``entry_close_step``, keeps 97.5 ps. The reduced pool and descriptor count are built only by that layout and by ``make test-egress_4p_reduced``, which runs the fill, random and reset scenarios of the testbench.
    * - Read count RAM use
      - The read counts of a bank are 4 bits wide and sit in tiles of the 64-bit register file macro, one count a row, so at four ports 512 of the egress block's 1,072 macros hold a sixteenth of their capacity. Sixteen counts a row would need a write of one count within a row.
    * - Step of the next cycle into the gate lists
