@@ -202,7 +202,7 @@ Every test runs once in CI, with its assertions on, under the simulator that is 
 
 Every step runs its jobs in parallel on all cores, the longest first. When `test` is asked together with `formal`, the proof jobs join the test step's pool right after its longest runs, so that the long runs of every step overlap, and with `coverage` that step only reports. The three Verilator builds of the design compile one at a time, each with every core. Unit tests of one design and testbench share a build: a test that names another in `NAME_BUILD` runs that test's executable with its own plusargs (`NAME_ARGS`) and seed, and keeps its own log, and a lock lets one test compile the build while the others wait. The mutant step runs each row's unit test under the default simulator and takes its result on clean RTL from the test step when that ran on the same sources. Every result line of the pool gives the wall and processor time of its run, which `build/test/NAME.status` (`build/coverage/test/NAME.status` for a run under coverage) also holds.
 
-The CI must end within 120 minutes on a two-core machine. On this version the new top-level tests (`top_link_fault_discard`, `top_guard_band_permit`, `top_guard_band_preempt`, `top_desc_count`, `top_reset_one_cycle`, `top_tc_cut_ptp`, `top_frer_match_history`) and the longer egress unit tests add to the time, and the two-core run in the table below had not ended after 72 minutes, so whether it keeps the limit is not known. One clean-clone run of `.ci/run` with an empty HOME under `taskset -c 0,1`, on this version before the last changes of the egress block and its tests, took 38.4 minutes, while the other six cores ran layouts and simulations. It reported 219 passes and 3 known failures (`egress_third`, `egress_third_4p`, `egress_strip`, since taken off the list). A second such run, on this version with the read ahead behind short frames, the reduced egress and buffer tests and the pool and descriptor parameters, but before the deferred count arbiter's tree carried the cell and before the egress testbench refused unknown scenario names, took 42.6 minutes and 4,785 s of processor time, beside the same kind of load, and reported 224 passes and no failure. The first run's processor time by part:
+The CI must end within 120 minutes on a two-core machine. On this version the new top-level tests (`top_link_fault_discard`, `top_guard_band_permit`, `top_guard_band_preempt`, `top_desc_count`, `top_reset_one_cycle`, `top_tc_cut_ptp`, `top_frer_match_history`) and the longer egress unit tests add to the time, and the two-core run in the table below was still in its mutant step after 80 minutes, so whether it keeps the limit is not known. One clean-clone run of `.ci/run` with an empty HOME under `taskset -c 0,1`, on this version before the last changes of the egress block and its tests, took 38.4 minutes, while the other six cores ran layouts and simulations. It reported 219 passes and 3 known failures (`egress_third`, `egress_third_4p`, `egress_strip`, since taken off the list). A second such run, on this version with the read ahead behind short frames, the reduced egress and buffer tests and the pool and descriptor parameters, but before the deferred count arbiter's tree carried the cell and before the egress testbench refused unknown scenario names, took 42.6 minutes and 4,785 s of processor time, beside the same kind of load, and reported 224 passes and no failure. The first run's processor time by part:
 
 | Part | Processor time |
 | --- | --- |
@@ -219,7 +219,7 @@ The CI must end within 120 minutes on a two-core machine. On this version the ne
 | `.ci/run`, first run | 2,306 s (38.4 min), measured | not measured on an idle machine (aim: 30 minutes) |
 | `.ci/run`, second run | 2,554 s (42.6 min), measured | not measured on an idle machine (aim: 30 minutes) |
 | `.ci/run` on the version before the reset stages and the egress guard band, descriptor count and link-fault changes | not measured | 812 s (13.5 min), measured on an otherwise idle machine; 4,654 s of processor time, 224 passed, 0 failed, 98.5% of lines and 96.9% of branches, 60 of 60 cover points |
-| `.ci/run` on this version's RTL | started on a clean clone with an empty HOME, not finished: after 72 minutes lint, 46 unit tests (`egress_seed21` failing as listed), 21 proof jobs and 53 of the 83 top-level tests had passed, with the new top-level tests still queued | not measured |
+| `.ci/run` on this version's RTL | started on a clean clone with an empty HOME, not finished: after 80 minutes lint, the 46 unit tests, the 21 proof jobs and the 83 top-level tests had run with 159 passes, no unlisted failure and the two listed failures (`egress_seed21`, `top_guard_band_preempt`), and the coverage step had reported 98.9% of lines (6,669 of 6,740) and 97.9% of branches (2,719 of 2,778) and 60 of 60 cover points, while the mutant rows were still running | not measured |
 
 `make regress` ran whole on the version of that two-core run, with four jobs on a shared machine: 113 of its 116 runs passed in 5,082 s of processor time, `egress_strip` and `egress_third` failed under Verilator as their list entries said, and `egress_third_4p` failed under Verilator, which its entry named for the default simulator alone. The three have passed under both simulators since the read ahead behind short frames and left the list. On the egress block of this version, `make regress` ran the egress, scheduler and buffer unit tests under Verilator (16 tests, each passing, and `egress` and `egress_4p` again after the deferred count arbiter's last change), and 24 top-level tests of the egress block ran under the default simulator on the read ahead before the pool and descriptor parameters and that change (`top_latency`, `top_line_rate`, `top_line_rate_rtag`, `top_min_line_rate_rtag`, `top_express_busy_banks`, `top_mm_preempt_delay`, `top_sched_permit`, `top_sched_s3`, `top_min_regression`, `top_max_regression`, `top_priority`, `top_sched_priority`, `top_link_fault`, `top_egress_reset`, `top_sched_hold`, `top_sched_gates`, `top_sched_cbs`, `top_sched_r1`, `top_min_egress_regression`, `top_max_egress_regression`, `top_reset_multicast`, `top_sched_gate_frame_end`, `top_mm_link`, `top_forwarding`), each passing. The other top-level tests have not run under the default simulator on this egress block.
 
