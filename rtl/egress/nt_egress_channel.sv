@@ -316,7 +316,7 @@ module nt_egress_channel
     logic [DUR_W-1:0] start_duration;
     logic             permit;
 
-    assign start_duration = wire_duration(mac_length, START_EXTRA_BYTES);
+    assign start_duration = wire_duration(mac_length, START_EXTRA_BYTES, 0);
     assign permit = link.gate_open[channel_class] && fits(
         start_duration, link.gate_close[channel_class]
     );

@@ -72,7 +72,7 @@ module nt_egress_queue
 
   // the link of a frame also carries its successor's guard duration, so the new head's
   // duration is known in the cycle the head moves
-  assign enq_duration = select_duration(enq_desc.length);
+  assign enq_duration = wire_duration(enq_desc.length, SELECT_EXTRA_BYTES, SELECT_LEAD_NS);
 
   nt_egress_desc_free #(
       .DESC_COUNT(DESC_COUNT)
@@ -213,7 +213,9 @@ module nt_egress_queue
   assign return_apply = return_valid && !pending;
 
   for (genvar k = 0; k < 2; k++) begin : g_return_duration
-    assign return_duration[k] = select_duration(return_length[k]);
+    assign return_duration[k] = wire_duration(
+        return_length[k], SELECT_EXTRA_BYTES, SELECT_LEAD_NS
+    );
   end
 
   always_comb begin

@@ -77,24 +77,16 @@ package nt_sched_pkg;
     logic [CREDIT_LIMIT_W-1:0] lo_credit;
   } cbs_cfg_t;
 
-  // ceil((length + extra) * 82 / 256), the 25 Gb/s byte time rounded up
+  // ceil((length + extra) * 82 / 256) + lead_ns, the 25 Gb/s byte time rounded up, with the lead
+  // folded into the rounding constant so that no second adder follows
   function automatic logic [DUR_W-1:0] wire_duration(input logic [LEN_W-1:0] length,
-                                                     input logic [LEN_W-1:0] extra);
+                                                     input logic [LEN_W-1:0] extra,
+                                                     input int               lead_ns);
     logic [  LEN_W:0] bytes;
     logic [LEN_W+7:0] scaled;
     bytes = {1'b0, length} + {1'b0, extra};
-    scaled = ({7'd0, bytes} << 6) + ({7'd0, bytes} << 4) + ({7'd0, bytes} << 1) + (LEN_W + 8)'(255);
-    return DUR_W'(scaled >> 8);
-  endfunction
-
-  // wire_duration(length, SELECT_EXTRA_BYTES) + SELECT_LEAD_NS, the lead folded into the
-  // rounding constant so that no second adder follows
-  function automatic logic [DUR_W-1:0] select_duration(input logic [LEN_W-1:0] length);
-    logic [  LEN_W:0] bytes;
-    logic [LEN_W+7:0] scaled;
-    bytes = {1'b0, length} + {1'b0, SELECT_EXTRA_BYTES};
     scaled = ({7'd0, bytes} << 6) + ({7'd0, bytes} << 4) + ({7'd0, bytes} << 1)
-        + (LEN_W + 8)'(255 + 256 * SELECT_LEAD_NS);
+        + (LEN_W + 8)'(255 + 256 * lead_ns);
     return DUR_W'(scaled >> 8);
   endfunction
 
