@@ -3,7 +3,7 @@ TOP_CONFIGS = default min max
 TOP_JOBS ?= $(shell nproc)
 
 TOP_SOURCES = $(abspath $(wildcard dv/harness/*.cpp dv/model/*.cpp dv/top/*.cpp dv/tests/cases/top/*.cpp))
-TOP_DEPENDS = $(TOP_SOURCES) $(wildcard dv/harness/*.h dv/harness/*.sv dv/model/*.h dv/tests/cases/top/*.h) \
+TOP_DEPENDS = $(TOP_SOURCES) $(wildcard dv/harness/*.h dv/harness/*.sv dv/model/*.h dv/top/*.h dv/tests/cases/top/*.h) \
   $(wildcard $(RTL_DIR)/*/*.sv $(RTL_DIR)/*/*.f $(RTL_DIR)/*.f) dv/top/test.mk
 
 # -O1 on the evaluation code and -O0 on the rest cut the compile to a quarter of -Os for 20% more run time;

@@ -10,6 +10,7 @@
 
 #include "bench.h"
 #include "frame_builder.h"
+#include "top_frames.h"
 #include "top_tests.h"
 
 namespace nt {
@@ -23,18 +24,6 @@ constexpr int NUM_BANKS = NUM_PORTS / 2;
 constexpr int PLAN_BANKS = 4;
 
 uint64_t next_payload_id = 0x7000000;
-
-GmiiFrame line_frame(const std::vector<uint8_t> &data, int gap = AVERAGE_GAP, GapMode mode = GapMode::AVERAGE) {
-  GmiiFrame frame;
-  frame.data = data;
-  frame.gap = gap;
-  frame.gap_mode = mode;
-  return frame;
-}
-
-std::vector<uint8_t> unicast(int from, int to, int length_with_fcs) {
-  return udp_frame(station_mac(to), station_mac(from), length_with_fcs - FCS_BYTES, next_payload_id++);
-}
 
 void start(Bench &bench) {
   bench.reset(8);
@@ -159,7 +148,8 @@ void test_bank_admission(Bench &bench) {
   for (int round = 0; round < IMBALANCE_ROUNDS; round++) {
     for (int port = 0; port < NUM_PORTS; port++) {
       int bank = (port + round) % NUM_BANKS;
-      uint64_t id = bench.send(port, line_frame(unicast(port, short_destination(port, bank), SHORT_LENGTH)));
+      uint64_t id =
+          bench.send(port, line_frame(unicast(port, short_destination(port, bank), SHORT_LENGTH, next_payload_id)));
       planned_bank[id] = bank;
     }
   }
@@ -190,7 +180,8 @@ void test_bank_admission(Bench &bench) {
   std::vector<std::vector<int>> destinations = long_destinations(long_frames);
   for (int k = 0; k < long_frames / NUM_PORTS; k++)
     for (int from = 0; from < NUM_PORTS; from++)
-      bench.send(from, line_frame(unicast(from, destinations[from][static_cast<size_t>(k)], LONG_LENGTH)));
+      bench.send(from,
+                 line_frame(unicast(from, destinations[from][static_cast<size_t>(k)], LONG_LENGTH, next_payload_id)));
   uint64_t released = bench.cycle;
   hold_ports(bench, other_ports, false);
   drain_ports(bench, other_ports, DRAIN_LIMIT);
@@ -229,9 +220,9 @@ void test_bank_admission(Bench &bench) {
   const uint32_t tight_headroom = TOTAL_CELLS - static_cast<uint32_t>(LONG_CELLS);
   bench.write(reg::HEADROOM_CELLS, tight_headroom);
   printf("bank admission: headroom %u leaves a bank limit of %u\n", tight_headroom, buffer.bank_limit(tight_headroom));
-  bench.send(1, line_frame(unicast(1, 2, LONG_LENGTH + static_cast<int>(CELL_BYTES))));
+  bench.send(1, line_frame(unicast(1, 2, LONG_LENGTH + static_cast<int>(CELL_BYTES), next_payload_id)));
   bench.run(400);
-  bench.send(1, line_frame(unicast(1, 2, LONG_LENGTH)));
+  bench.send(1, line_frame(unicast(1, 2, LONG_LENGTH, next_payload_id)));
   bench.drain(PROBE_LIMIT);
   bench.write(reg::HEADROOM_CELLS, RESET_HEADROOM);
 
@@ -300,7 +291,7 @@ GmiiFrame minimum_gap(GmiiFrame frame) {
 }
 
 void queue_open(Bench &bench, DropPlan &plan, int port, int to) {
-  std::vector<uint8_t> open = unicast(port, to, OPEN_FRAME_LENGTH);
+  std::vector<uint8_t> open = unicast(port, to, OPEN_FRAME_LENGTH, next_payload_id);
   std::vector<MmPacket> packets = mm_fragments(open, {OPEN_FRAGMENT_BYTES}, plan.frame_number[port]++);
   bench.send_raw(port, minimum_gap(packets[0].line));
   plan.actions[port].push_back(StartAction());
@@ -322,7 +313,7 @@ void mark_drop(DropPlan &plan, int port, bool adjacent) {
 
 // a start fragment sent whole that drops the open frame
 void queue_whole(Bench &bench, DropPlan &plan, int port, int to, int length, bool adjacent) {
-  std::vector<uint8_t> whole = unicast(port, to, length);
+  std::vector<uint8_t> whole = unicast(port, to, length, next_payload_id);
   std::vector<MmPacket> packets = mm_fragments(whole, {}, plan.frame_number[port]++);
   packets[0].line = minimum_gap(packets[0].line);
   plan.actions[port].push_back(StartAction());
@@ -341,7 +332,8 @@ void queue_round(Bench &bench, DropPlan &plan, int port, Round round) {
     return;
   }
   queue_open(bench, plan, port, to);
-  plan.express_ids.insert(bench.send(port, minimum_gap(line_frame(unicast(port, to, EXPRESS_LENGTH)))));
+  plan.express_ids.insert(
+      bench.send(port, minimum_gap(line_frame(unicast(port, to, EXPRESS_LENGTH, next_payload_id)))));
   plan.actions[port].push_back(StartAction());
   if (round == Round::TWO_DROPS) {
     queue_open(bench, plan, port, to);

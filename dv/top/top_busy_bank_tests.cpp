@@ -5,6 +5,7 @@
 
 #include "bench.h"
 #include "frame_builder.h"
+#include "top_frames.h"
 #include "top_tests.h"
 
 namespace nt {
@@ -48,7 +49,7 @@ int preferred_bank(int port) {
 
 uint64_t send_counted(Bench &bench, int from, int to, int length) {
   GmiiFrame frame;
-  frame.data = udp_frame(station_mac(to), station_mac(from), length - FCS_BYTES, next_payload_id++);
+  frame.data = unicast(from, to, length, next_payload_id);
   frames_sent[from]++;
   return bench.send(from, frame);
 }

@@ -5,6 +5,7 @@
 #include "bench.h"
 #include "frame_builder.h"
 #include "stream_frames.h"
+#include "top_frames.h"
 #include "top_tests.h"
 
 namespace nt {
@@ -20,19 +21,6 @@ constexpr int SCHED_PORT = 4;
 
 uint64_t next_payload_id = 0x9000000;
 uint16_t next_sequence = 1;
-
-GmiiFrame line_frame(const std::vector<uint8_t> &data, int gap = AVERAGE_GAP) {
-  GmiiFrame frame;
-  frame.data = data;
-  frame.gap = gap;
-  return frame;
-}
-
-// frame of `length` bytes with FCS, tagged in VID 1 with priority `pcp`
-std::vector<uint8_t> priority_frame(int from, int to, int length, int pcp) {
-  return udp_frame(station_mac(to), station_mac(from), length - FCS_BYTES, next_payload_id++,
-                   {VlanTag{TPID_CTAG, pcp, 0, 1}});
-}
 
 void start(Bench &bench) {
   bench.reset(8);
@@ -297,7 +285,7 @@ void time_command(Bench &bench, int64_t offset, bool adjust) {
 void send_three_classes(Bench &bench, int port, int frames) {
   for (int k = 0; k < frames; k++) {
     int from = k % 3;
-    bench.send(from, line_frame(priority_frame(from, port, 300, k % 3)));
+    bench.send(from, line_frame(priority_frame(from, port, 300, k % 3, next_payload_id)));
   }
 }
 
@@ -401,11 +389,12 @@ PermitRound permit_round(Bench &bench, int64_t close, int64_t reopen, int long_c
   // before the close plus `shift` cycles; the 200-byte class 2 frame arrives while it is on the line
   uint64_t long_send = static_cast<uint64_t>(static_cast<int64_t>(close_cycle) - 195 - 253 - 35 + shift);
   while (bench.cycle < long_send) bench.tick();
-  round.line_frame = bench.send(0, line_frame(priority_frame(0, port, 2000, long_class)));
+  round.line_frame = bench.send(0, line_frame(priority_frame(0, port, 2000, long_class, next_payload_id)));
   bench.run(253 + 40);
-  round.held = bench.send(1, line_frame(priority_frame(1, port, 200, 2)));
+  round.held = bench.send(1, line_frame(priority_frame(1, port, 200, 2, next_payload_id)));
   bench.run(30);
-  for (int k = 0; k < 3; k++) round.behind.push_back(bench.send(2, line_frame(priority_frame(2, port, 300, open_class))));
+  for (int k = 0; k < 3; k++)
+    round.behind.push_back(bench.send(2, line_frame(priority_frame(2, port, 300, open_class, next_payload_id))));
   bench.settle(DRAIN_LIMIT);
   return round;
 }
@@ -632,7 +621,7 @@ void test_sched_gcl_readback(Bench &bench) {
   size_t first = bench.deliveries.size();
   for (int k = 0; k < 16; k++) {
     check_gate_status(bench, port, "in the second list");
-    bench.send(k % 3, line_frame(priority_frame(k % 3, port, 200, k % 8)));
+    bench.send(k % 3, line_frame(priority_frame(k % 3, port, 200, k % 8, next_payload_id)));
     bench.run(97 + 13 * k);
   }
   bench.settle(DRAIN_LIMIT);
@@ -665,8 +654,10 @@ void test_sched_gate_frame_end(Bench &bench) {
   std::uniform_int_distribution<int> short_length(64, 160);
   const int busy_frames = 700;
   for (int k = 0; k < busy_frames; k++) {
-    bench.send(busy_source, line_frame(priority_frame(busy_source, port, short_length(bench.random), 0)));
-    if (k % 10 == 0) bench.send(gated_source, line_frame(priority_frame(gated_source, port, 64 + k % 40, 7)));
+    bench.send(busy_source,
+               line_frame(priority_frame(busy_source, port, short_length(bench.random), 0, next_payload_id)));
+    if (k % 10 == 0)
+      bench.send(gated_source, line_frame(priority_frame(gated_source, port, 64 + k % 40, 7, next_payload_id)));
   }
   bench.settle(DRAIN_LIMIT);
 

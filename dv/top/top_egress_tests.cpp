@@ -5,6 +5,7 @@
 
 #include "bench.h"
 #include "frame_builder.h"
+#include "top_frames.h"
 #include "top_tests.h"
 
 namespace nt {
@@ -21,19 +22,6 @@ constexpr int FRAGMENT_ALIGN = 8;
 constexpr int MIN_REMAINDER = 60;
 
 uint64_t next_payload_id = 0x5000000;
-
-GmiiFrame line_frame(const std::vector<uint8_t> &data, int gap = AVERAGE_GAP) {
-  GmiiFrame frame;
-  frame.data = data;
-  frame.gap = gap;
-  return frame;
-}
-
-// frame of `length` bytes with FCS, tagged in VID 1 with priority `pcp`
-std::vector<uint8_t> priority_frame(int from, int to, int length, int pcp, int station = 0) {
-  return udp_frame(station_mac(to, station), station_mac(from, station), length - FCS_BYTES, next_payload_id++,
-                   {VlanTag{TPID_CTAG, pcp, 0, 1}});
-}
 
 void start(Bench &bench) {
   bench.reset(8);
@@ -95,12 +83,13 @@ void test_mm_link(Bench &bench) {
     for (int port = 0; port < NUM_PORTS; port++) {
       int to = (port + 1 + round) % NUM_PORTS;
       if (to == port) to = (to + 1) % NUM_PORTS;
-      std::vector<uint8_t> data = priority_frame(port, to, length(bench.random), PREEMPTABLE_PCP);
+      std::vector<uint8_t> data = priority_frame(port, to, length(bench.random), PREEMPTABLE_PCP, next_payload_id);
       std::vector<size_t> cuts = random_cuts(bench, data.size(), pieces(bench.random));
       std::vector<std::vector<uint8_t>> express;
-      for (size_t k = 0; k < cuts.size(); k++) express.push_back(priority_frame(port, to, 64 + 8 * k, EXPRESS_PCP));
+      for (size_t k = 0; k < cuts.size(); k++)
+        express.push_back(priority_frame(port, to, 64 + 8 * k, EXPRESS_PCP, next_payload_id));
       send_fragmented(bench, port, data, cuts, express);
-      bench.send(port, line_frame(priority_frame(port, to, 64, EXPRESS_PCP)));
+      bench.send(port, line_frame(priority_frame(port, to, 64, EXPRESS_PCP, next_payload_id)));
     }
   }
   bench.drain(DRAIN_LIMIT);
@@ -108,14 +97,15 @@ void test_mm_link(Bench &bench) {
   // bridge to partner: long preemptable frames toward one port with express frames behind them
   for (int port = 0; port < NUM_PORTS; port++) {
     int to = (port + 3) % NUM_PORTS;
-    bench.send(port, line_frame(priority_frame(port, to, 1500, PREEMPTABLE_PCP)));
-    bench.send(port, line_frame(priority_frame(port, to, 1200, PREEMPTABLE_PCP)));
+    bench.send(port, line_frame(priority_frame(port, to, 1500, PREEMPTABLE_PCP, next_payload_id)));
+    bench.send(port, line_frame(priority_frame(port, to, 1200, PREEMPTABLE_PCP, next_payload_id)));
   }
   bench.run(150);
   for (int k = 0; k < 3; k++) {
     for (int port = 0; port < NUM_PORTS; port++) {
       int express_from = (port + 5) % NUM_PORTS;
-      bench.send(express_from, line_frame(priority_frame(express_from, (port + 3) % NUM_PORTS, 64, EXPRESS_PCP)));
+      bench.send(express_from,
+                 line_frame(priority_frame(express_from, (port + 3) % NUM_PORTS, 64, EXPRESS_PCP, next_payload_id)));
     }
     bench.run(40);
   }
@@ -188,13 +178,13 @@ void test_mm_verify(Bench &bench) {
   // preemptable frames are cut only where verification succeeded
   for (int port : {answered, silent}) {
     int from = port + 4;
-    bench.send(from, line_frame(priority_frame(from, port, 1500, PREEMPTABLE_PCP)));
+    bench.send(from, line_frame(priority_frame(from, port, 1500, PREEMPTABLE_PCP, next_payload_id)));
   }
   // the preemptable frames start about 225 cycles after they are sent and take 190 cycles
   bench.run(240);
   for (int port : {answered, silent}) {
     int from = port + 6;
-    bench.send(from, line_frame(priority_frame(from, port, 64, EXPRESS_PCP)));
+    bench.send(from, line_frame(priority_frame(from, port, 64, EXPRESS_PCP, next_payload_id)));
   }
   bench.drain(DRAIN_LIMIT);
   if (count_fragments(bench.mm_receivers[answered], 'C') == 0)
@@ -272,9 +262,9 @@ void test_mm_verify_timeout(Bench &bench) {
   bench.send_raw(silent, mm_verify_packet(true));
   bench.run(200);
   if ((mm_status(bench, silent) & 7) != mm::FAILED) bench.error("a respond after FAILED changed the status");
-  bench.send(4, line_frame(priority_frame(4, silent, 1500, PREEMPTABLE_PCP)));
+  bench.send(4, line_frame(priority_frame(4, silent, 1500, PREEMPTABLE_PCP, next_payload_id)));
   bench.run(240);
-  bench.send(5, line_frame(priority_frame(5, silent, 64, EXPRESS_PCP)));
+  bench.send(5, line_frame(priority_frame(5, silent, 64, EXPRESS_PCP, next_payload_id)));
   bench.drain(DRAIN_LIMIT);
   if (count_fragments(bench.mm_receivers[silent], 'S') + count_fragments(bench.mm_receivers[silent], 'C') != 0)
     bench.error("port with verification failed sent an SMD-S or SMD-C");
@@ -291,13 +281,13 @@ void test_mm_verify_timeout(Bench &bench) {
 // receive errors: each drops the preemptable frame and counts it
 
 void send_faulty(Bench &bench, int port, int to, int pieces, MmFault fault, int deliver_at, bool bad_fcs) {
-  std::vector<uint8_t> data = priority_frame(port, to, 600, PREEMPTABLE_PCP);
+  std::vector<uint8_t> data = priority_frame(port, to, 600, PREEMPTABLE_PCP, next_payload_id);
   std::vector<size_t> cuts;
   for (int k = 1; k < pieces; k++) cuts.push_back(static_cast<size_t>(128 * k));
   std::vector<MmPacket> packets = mm_fragments(data, cuts, frame_number++, fault);
   bench.send_preemptable(port, data, packets, {}, deliver_at, bad_fcs);
-  bench.send(port, line_frame(priority_frame(port, to, 64, EXPRESS_PCP)));
-  send_fragmented(bench, port, priority_frame(port, to, 400, PREEMPTABLE_PCP), {200});
+  bench.send(port, line_frame(priority_frame(port, to, 64, EXPRESS_PCP, next_payload_id)));
+  send_fragmented(bench, port, priority_frame(port, to, 400, PREEMPTABLE_PCP, next_payload_id), {200});
   bench.run(200);
 }
 
@@ -330,7 +320,7 @@ void test_mm_rx_errors(Bench &bench) {
 
   // a fragment of 40 bytes with a valid mCRC is under the smallest fragment
   {
-    std::vector<uint8_t> data = priority_frame(port, to, 500, PREEMPTABLE_PCP);
+    std::vector<uint8_t> data = priority_frame(port, to, 500, PREEMPTABLE_PCP, next_payload_id);
     bench.send_preemptable(port, data, mm_fragments(data, {40, 264}, frame_number++), {}, -1);
     bench.egress.receive_fault(port, MM_ASSEMBLY_ERR);
     bench.egress.receive_fault(port, MM_SMD_ERR, 2);
@@ -339,11 +329,11 @@ void test_mm_rx_errors(Bench &bench) {
 
   // a new start fragment while a frame is open drops the open one
   {
-    std::vector<uint8_t> first = priority_frame(port, to, 500, PREEMPTABLE_PCP);
+    std::vector<uint8_t> first = priority_frame(port, to, 500, PREEMPTABLE_PCP, next_payload_id);
     std::vector<MmPacket> packets = mm_fragments(first, {200}, frame_number++);
     packets.pop_back();
     bench.send_preemptable(port, first, packets, {}, -1);
-    send_fragmented(bench, port, priority_frame(port, to, 300, PREEMPTABLE_PCP), {128});
+    send_fragmented(bench, port, priority_frame(port, to, 300, PREEMPTABLE_PCP, next_payload_id), {128});
     bench.egress.receive_fault(port, MM_ASSEMBLY_ERR);
     bench.run(200);
   }
@@ -359,7 +349,7 @@ void test_mm_rx_errors(Bench &bench) {
 
   // a received link fault drops the open frame; its continuation after the fault finds no frame open
   {
-    std::vector<uint8_t> data = priority_frame(port, to, 500, PREEMPTABLE_PCP);
+    std::vector<uint8_t> data = priority_frame(port, to, 500, PREEMPTABLE_PCP, next_payload_id);
     std::vector<MmPacket> packets = mm_fragments(data, {256}, frame_number++);
     bench.send_preemptable(port, data, {packets[0]}, {}, -1);
     bench.drivers[port].send_ordered_set(LOCAL_FAULT, 60);
@@ -372,7 +362,7 @@ void test_mm_rx_errors(Bench &bench) {
     bench.egress.receive_fault(port, MM_SMD_ERR);
     bench.run(200);
   }
-  send_fragmented(bench, port, priority_frame(port, to, 700, PREEMPTABLE_PCP), {128, 256, 384});
+  send_fragmented(bench, port, priority_frame(port, to, 700, PREEMPTABLE_PCP, next_payload_id), {128, 256, 384});
   bench.finish(DRAIN_LIMIT);
 }
 
@@ -381,12 +371,12 @@ void test_mm_tx_fault(Bench &bench) {
   start(bench);
   const int out = 2;
   for (int port : {out, 3}) enable_preemption(bench, port, PREEMPTABLE_CLASSES);
-  bench.send(0, line_frame(priority_frame(0, out, 2000, PREEMPTABLE_PCP)));
+  bench.send(0, line_frame(priority_frame(0, out, 2000, PREEMPTABLE_PCP, next_payload_id)));
   while (!bench.mm_receivers[out].in_frame()) bench.tick();
   // six express frames keep the preemptable frame cut for about 70 cycles
   for (int k = 0; k < 6; k++) {
     int from = 1 + 2 * (k % 3);
-    bench.send(from, line_frame(priority_frame(from, out, 64, EXPRESS_PCP), 5));
+    bench.send(from, line_frame(priority_frame(from, out, 64, EXPRESS_PCP, next_payload_id), 5));
   }
   while (!bench.mm_receivers[out].assembling()) bench.tick();
   bench.drivers[out].send_ordered_set(LOCAL_FAULT, 80);
@@ -416,8 +406,8 @@ void test_mm_tx_fault(Bench &bench) {
   }
   printf("%d express frames dropped at the head of the queue during the fault\n", dropped);
   if (bench.mm_receivers[out].fault_sets == 0) bench.error("no remote fault sent while local fault was received");
-  send_fragmented(bench, 3, priority_frame(3, out, 300, PREEMPTABLE_PCP), {128});
-  bench.send(0, line_frame(priority_frame(0, out, 1000, PREEMPTABLE_PCP)));
+  send_fragmented(bench, 3, priority_frame(3, out, 300, PREEMPTABLE_PCP, next_payload_id), {128});
+  bench.send(0, line_frame(priority_frame(0, out, 1000, PREEMPTABLE_PCP, next_payload_id)));
   bench.finish(DRAIN_LIMIT);
 }
 
@@ -432,7 +422,7 @@ struct DelaySample {
 
 // start less enqueue of an express frame on an idle port
 int idle_start(Bench &bench, int from, int to) {
-  uint64_t id = bench.send(from, line_frame(priority_frame(from, to, 64, EXPRESS_PCP)));
+  uint64_t id = bench.send(from, line_frame(priority_frame(from, to, 64, EXPRESS_PCP, next_payload_id)));
   bench.settle(DRAIN_LIMIT);
   const Delivery *delivery = bench.delivery(id);
   if (!delivery) return 0;
@@ -449,8 +439,8 @@ std::vector<DelaySample> sweep_delay(Bench &bench, int preemptable_length, int f
   for (int base = first_offset; base <= last_offset; base += lanes) {
     std::vector<uint64_t> preemptable(lanes), express(lanes, 0);
     for (int lane = 0; lane < lanes; lane++)
-      preemptable[lane] =
-          bench.send(lane, line_frame(priority_frame(lane, 4 + lane, preemptable_length, PREEMPTABLE_PCP)));
+      preemptable[lane] = bench.send(
+          lane, line_frame(priority_frame(lane, 4 + lane, preemptable_length, PREEMPTABLE_PCP, next_payload_id)));
     int64_t preemptable_end = static_cast<int64_t>(bench.cycle) + (preemptable_length + 20) / 8;
     int pending = lanes;
     while (pending > 0) {
@@ -458,7 +448,8 @@ std::vector<DelaySample> sweep_delay(Bench &bench, int preemptable_length, int f
         int64_t send_at = std::max<int64_t>(preemptable_end + base + lane - express_line_cycles, 0);
         if (express[lane] == 0 && static_cast<int64_t>(bench.cycle) >= send_at) {
           int from = 4 + (lane + 1) % lanes;
-          express[lane] = bench.send(from, line_frame(priority_frame(from, 4 + lane, 64, EXPRESS_PCP), 5));
+          express[lane] =
+              bench.send(from, line_frame(priority_frame(from, 4 + lane, 64, EXPRESS_PCP, next_payload_id), 5));
           pending--;
         }
       }
@@ -535,8 +526,8 @@ void test_mm_preempt_delay(Bench &bench) {
   int worst = 0;
   int boundaries = 0;
   for (size_t cut = 64; cut + MIN_REMAINDER <= 400; cut += FRAGMENT_ALIGN) {
-    std::vector<uint8_t> data = priority_frame(in, 6, 400, PREEMPTABLE_PCP);
-    std::vector<uint8_t> express = priority_frame(in, out, 64, EXPRESS_PCP);
+    std::vector<uint8_t> data = priority_frame(in, 6, 400, PREEMPTABLE_PCP, next_payload_id);
+    std::vector<uint8_t> express = priority_frame(in, out, 64, EXPRESS_PCP, next_payload_id);
     size_t before = bench.deliveries.size();
     send_fragmented(bench, in, data, {cut}, {express});
     bench.settle(DRAIN_LIMIT);
@@ -723,7 +714,7 @@ void check_open_start(Bench &bench, int port, int traffic_class, int from) {
     bench.error("too close to the opening to queue a frame first");
     return;
   }
-  uint64_t id = bench.send(from, line_frame(priority_frame(from, port, 200, traffic_class)));
+  uint64_t id = bench.send(from, line_frame(priority_frame(from, port, 200, traffic_class, next_payload_id)));
   bench.settle(DRAIN_LIMIT);
   const Delivery *delivery = bench.delivery(id);
   if (!delivery) return;
@@ -743,7 +734,7 @@ void random_class_traffic(Bench &bench, int port, int frames, uint8_t classes) {
     do traffic_class = pick(bench.random);
     while (!(classes >> traffic_class & 1));
     int from = k % 3;
-    bench.send(from, line_frame(priority_frame(from, port, length(bench.random), traffic_class)));
+    bench.send(from, line_frame(priority_frame(from, port, length(bench.random), traffic_class, next_payload_id)));
   }
 }
 
@@ -784,7 +775,7 @@ void test_sched_gates(Bench &bench) {
   uint64_t swap_cycle = bench.egress.cycle_at(swap3, bench.cycle);
   // 2,000 bytes take 253 cycles to arrive and start about 35 cycles later, 100 cycles before the swap
   while (bench.cycle + 253 + 35 + 100 < swap_cycle) bench.tick();
-  uint64_t spanning = bench.send(2, line_frame(priority_frame(2, port, 2000, 0)));
+  uint64_t spanning = bench.send(2, line_frame(priority_frame(2, port, 2000, 0, next_payload_id)));
   bench.settle(DRAIN_LIMIT);
   const Delivery *across = bench.delivery(spanning);
   if (across)
@@ -806,8 +797,8 @@ void test_sched_gates(Bench &bench) {
   install(bench, port, base4, 5000, {entry(0xEF, 5000)});
   run_until_time(bench, base4 + 200);
   size_t before = bench.deliveries.size();
-  for (int k = 0; k < 4; k++) bench.send(k % 3, line_frame(priority_frame(k % 3, port, 300, 4)));
-  bench.send(0, line_frame(priority_frame(0, port, 300, 3)));
+  for (int k = 0; k < 4; k++) bench.send(k % 3, line_frame(priority_frame(k % 3, port, 300, 4, next_payload_id)));
+  bench.send(0, line_frame(priority_frame(0, port, 300, 3, next_payload_id)));
   bench.run(3000);
   for (size_t k = before; k < bench.deliveries.size(); k++)
     if (bench.deliveries[k].expected.traffic_class == 4) bench.error("class 4 frame left through a gate never open");
@@ -854,7 +845,7 @@ void r1_phase(Bench &bench, bool preemption) {
   uint64_t send_cycle = enqueue_target - static_cast<uint64_t>((length + 20) / 8) - 22;
   while (bench.cycle < send_cycle) bench.tick();
   size_t first = bench.deliveries.size();
-  uint64_t id = bench.send(0, line_frame(priority_frame(0, port, length, 3)));
+  uint64_t id = bench.send(0, line_frame(priority_frame(0, port, length, 3, next_payload_id)));
   bench.settle(DRAIN_LIMIT);
   const Delivery *delivery = bench.delivery(id);
   check_windows(bench, port, first);
@@ -890,9 +881,9 @@ void test_sched_s3(Bench &bench) {
     uint64_t close_cycle = bench.egress.cycle_at(close, bench.cycle);
     uint64_t express_send = close_cycle - 195 - 250 - 30 + static_cast<uint64_t>(round * 8);
     while (bench.cycle < express_send) bench.tick();
-    bench.send(0, line_frame(priority_frame(0, port, 2000, 6)));
+    bench.send(0, line_frame(priority_frame(0, port, 2000, 6, next_payload_id)));
     bench.run(250 + 20);
-    bench.send(1, line_frame(priority_frame(1, port, 200, 2)));
+    bench.send(1, line_frame(priority_frame(1, port, 200, 2, next_payload_id)));
     bench.settle(DRAIN_LIMIT);
   }
   int violations = check_windows(bench, port, first);
@@ -922,7 +913,7 @@ void test_sched_time_jump(Bench &bench) {
     // steady traffic in class 0 (always open) and class 1 and 2 (alternating)
     for (int k = 0; k < 12; k++) {
       int from = k % 3;
-      bench.send(from, line_frame(priority_frame(from, port, 400, k % 3)));
+      bench.send(from, line_frame(priority_frame(from, port, 400, k % 3, next_payload_id)));
     }
     bench.run(600);
     int64_t target = now_ns(bench) + jump;
@@ -932,7 +923,7 @@ void test_sched_time_jump(Bench &bench) {
     size_t before = bench.deliveries.size();
     for (int k = 0; k < 24; k++) {
       int from = k % 3;
-      bench.send(from, line_frame(priority_frame(from, port, 400, k % 3)));
+      bench.send(from, line_frame(priority_frame(from, port, 400, k % 3, next_payload_id)));
     }
     bench.settle(DRAIN_LIMIT);
     int class1 = 0;
@@ -1009,7 +1000,7 @@ void test_sched_cbs(Bench &bench) {
   bench.write(reg::sched(port, reg::IDLE_SLOPE + 4 * 6), gate::CBS_ENABLE | tenth);
 
   // class 5 alone, offered the whole line rate
-  for (int k = 0; k < 20; k++) bench.send(0, line_frame(priority_frame(0, port, 1000, 5)));
+  for (int k = 0; k < 20; k++) bench.send(0, line_frame(priority_frame(0, port, 1000, 5, next_payload_id)));
   check_rate(bench, port, 5, quarter, 16);
   bench.settle(DRAIN_LIMIT);
   int32_t credit = static_cast<int32_t>(bench.read(reg::sched(port, reg::CREDIT + 4 * 5)));
@@ -1018,9 +1009,9 @@ void test_sched_cbs(Bench &bench) {
 
   // each shaped class offered the whole line rate from its own port, and class 1 filling what is left
   for (int k = 0; k < 24; k++) {
-    bench.send(0, line_frame(priority_frame(0, port, 1000, 5)));
-    for (int j = 0; j < 3; j++) bench.send(1, line_frame(priority_frame(1, port, 300, 6)));
-    bench.send(2, line_frame(priority_frame(2, port, 1000, 1)));
+    bench.send(0, line_frame(priority_frame(0, port, 1000, 5, next_payload_id)));
+    for (int j = 0; j < 3; j++) bench.send(1, line_frame(priority_frame(1, port, 300, 6, next_payload_id)));
+    bench.send(2, line_frame(priority_frame(2, port, 1000, 1, next_payload_id)));
   }
   check_rate(bench, port, 5, quarter, 18);
   check_rate(bench, port, 6, tenth, 20);
@@ -1040,9 +1031,9 @@ void test_sched_priority(Bench &bench) {
   run_until_time(bench, base);
   size_t first = bench.deliveries.size();
   for (int k = 0; k < 30; k++) {
-    bench.send(0, line_frame(priority_frame(0, port, 600, 7)));
-    bench.send(1, line_frame(priority_frame(1, port, 800, 5)));
-    bench.send(2, line_frame(priority_frame(2, port, 500, k % 2 ? 2 : 0)));
+    bench.send(0, line_frame(priority_frame(0, port, 600, 7, next_payload_id)));
+    bench.send(1, line_frame(priority_frame(1, port, 800, 5, next_payload_id)));
+    bench.send(2, line_frame(priority_frame(2, port, 500, k % 2 ? 2 : 0, next_payload_id)));
   }
   bench.settle(DRAIN_LIMIT);
   check_windows(bench, port, first);
@@ -1084,10 +1075,10 @@ void test_sched_hold(Bench &bench) {
                          {entry(0xFF, 2000, GATE_HOLD), entry(0xFF, 6000, GATE_RELEASE)});
   // two ports keep the preemptable MAC busy for two list cycles after the swap
   run_until_time(bench, swap - 1 * US);
-  for (int k = 0; k < 36; k++) bench.send(k % 2, line_frame(priority_frame(k % 2, port, 1500, 1)));
+  for (int k = 0; k < 36; k++) bench.send(k % 2, line_frame(priority_frame(k % 2, port, 1500, 1, next_payload_id)));
   for (int k = 0; k < 10; k++) {
     bench.run(300);
-    bench.send(2, line_frame(priority_frame(2, port, 64, 6)));
+    bench.send(2, line_frame(priority_frame(2, port, 64, 6, next_payload_id)));
   }
   run_until_time(bench, swap + 8 * US + 3 * US);
   uint32_t gate_status = bench.read(reg::sched(port, reg::GATE_STATUS));
@@ -1132,10 +1123,10 @@ void test_sched_overrun(Bench &bench) {
     uint64_t start_target = close_cycle - (guard_duration(1496, 22) + 100) * 100 / 256;
     uint64_t send_cycle = start_target - 190 - 22 - 11;
     while (bench.cycle < send_cycle) bench.tick();
-    bench.send(0, line_frame(priority_frame(0, port, 1500, 1)));
+    bench.send(0, line_frame(priority_frame(0, port, 1500, 1, next_payload_id)));
     bench.run(200 + 40);
     for (int k = 0; k < 6; k++) {
-      bench.send(1 + k % 2, line_frame(priority_frame(1 + k % 2, port, 64, 6), 5));
+      bench.send(1 + k % 2, line_frame(priority_frame(1 + k % 2, port, 64, 6, next_payload_id), 5));
       bench.run(12);
     }
     bench.settle(DRAIN_LIMIT);
@@ -1159,10 +1150,10 @@ void test_egress_reset(Bench &bench) {
   install(bench, port, base, 10000, {entry(0xFF, 6000), entry(0x7F, 4000)});
   run_until_time(bench, base);
   for (int k = 0; k < 10; k++) {
-    bench.send(1, line_frame(priority_frame(1, port, 1500, 1)));
-    bench.send(2, line_frame(priority_frame(2, port, 64, 6), 200));
+    bench.send(1, line_frame(priority_frame(1, port, 1500, 1, next_payload_id)));
+    bench.send(2, line_frame(priority_frame(2, port, 64, 6, next_payload_id), 200));
   }
-  std::vector<uint8_t> open = priority_frame(0, 1, 800, PREEMPTABLE_PCP);
+  std::vector<uint8_t> open = priority_frame(0, 1, 800, PREEMPTABLE_PCP, next_payload_id);
   std::vector<MmPacket> packets = mm_fragments(open, {256}, frame_number++);
   bench.send_preemptable(0, open, {packets[0]}, {}, -1);
   while (!bench.mm_receivers[port].assembling()) bench.tick();
@@ -1195,10 +1186,10 @@ void test_egress_reset(Bench &bench) {
   install(bench, port, base2, 10000, {entry(0xFF, 6000), entry(0x7F, 4000)});
   size_t first = bench.deliveries.size();
   for (int k = 0; k < 6; k++) {
-    bench.send(1, line_frame(priority_frame(1, port, 1500, 1)));
-    bench.send(2, line_frame(priority_frame(2, port, 64, 6), 200));
+    bench.send(1, line_frame(priority_frame(1, port, 1500, 1, next_payload_id)));
+    bench.send(2, line_frame(priority_frame(2, port, 64, 6, next_payload_id), 200));
   }
-  send_fragmented(bench, 0, priority_frame(0, 1, 500, PREEMPTABLE_PCP), {200});
+  send_fragmented(bench, 0, priority_frame(0, 1, 500, PREEMPTABLE_PCP, next_payload_id), {200});
   bench.settle(DRAIN_LIMIT);
   check_windows(bench, port, first, false);
   bench.write(reg::sched(port, reg::GATE_CTRL), 0);
@@ -1218,9 +1209,10 @@ void test_egress_regression(Bench &bench) {
   run_until_time(bench, base);
   size_t first = bench.deliveries.size();
   for (int k = 0; k < 6; k++) {
-    send_fragmented(bench, 0, priority_frame(0, port, 900, PREEMPTABLE_PCP), {256, 512},
-                    {priority_frame(0, port, 64, EXPRESS_PCP), priority_frame(0, port, 64, 7)});
-    bench.send(2, line_frame(priority_frame(2, port, 64, EXPRESS_PCP), 100));
+    send_fragmented(bench, 0, priority_frame(0, port, 900, PREEMPTABLE_PCP, next_payload_id), {256, 512},
+                    {priority_frame(0, port, 64, EXPRESS_PCP, next_payload_id),
+                     priority_frame(0, port, 64, 7, next_payload_id)});
+    bench.send(2, line_frame(priority_frame(2, port, 64, EXPRESS_PCP, next_payload_id), 100));
   }
   bench.settle(DRAIN_LIMIT);
   check_windows(bench, port, first, false);

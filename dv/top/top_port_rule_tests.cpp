@@ -2,7 +2,6 @@
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
-#include <cstring>
 #include <iterator>
 #include <map>
 #include <string>
@@ -12,6 +11,8 @@
 #include "frame_builder.h"
 #include "ptp_frames.h"
 #include "stream_frames.h"
+#include "top_capture.h"
+#include "top_frames.h"
 #include "top_recovery.h"
 #include "top_tests.h"
 
@@ -24,13 +25,6 @@ constexpr uint64_t DRAIN_LIMIT = 60000;
 constexpr uint64_t BROADCAST = 0xFFFFFFFFFFFFull;
 
 uint64_t next_payload_id = 0x9000000;
-
-GmiiFrame line_frame(const std::vector<uint8_t> &data, bool bad_fcs = false) {
-  GmiiFrame frame;
-  frame.data = data;
-  frame.bad_fcs = bad_fcs;
-  return frame;
-}
 
 std::string hex(uint64_t value, int digits) {
   char text[24];
@@ -54,7 +48,8 @@ void reset_phase(Bench &bench, int width, bool bad_fcs, int station) {
   const char *kind = bad_fcs ? "bad FCS" : "good FCS";
 
   for (int port = 0; port < NUM_PORTS; port++)
-    bench.send(port, line_frame(udp_frame(BROADCAST, station_mac(port, station), 1500, next_payload_id++), bad_fcs));
+    bench.send(port, line_frame(udp_frame(BROADCAST, station_mac(port, station), 1500, next_payload_id++), AVERAGE_GAP,
+                                GapMode::AVERAGE, bad_fcs));
   bench.run(60);
   for (int port = 0; port < NUM_PORTS; port++)
     if (bench.drivers[port].idle()) bench.error("port " + std::to_string(port) + " idle when rst_n falls");
@@ -71,7 +66,7 @@ void reset_phase(Bench &bench, int width, bool bad_fcs, int station) {
     for (int port = 0; port < NUM_PORTS; port++)
       bench.send_raw(port, line_frame(udp_frame(BROADCAST, station_mac(port, station + 1), frame.length - FCS_BYTES,
                                                 next_payload_id++),
-                                      bad_fcs));
+                                      AVERAGE_GAP, GapMode::AVERAGE, bad_fcs));
   }
   bench.tick();
   uint32_t status = bench.read(reg::STATUS);
@@ -161,66 +156,38 @@ void start_tc(Bench &bench) {
   bench.write_vlan(TAGGED_VID, static_cast<uint16_t>((1u << NUM_PORTS) - 1), 0);
 }
 
-std::vector<std::string> split_fields(const char *line) {
-  std::vector<std::string> fields;
-  std::string current;
-  for (const char *c = line; *c && *c != '\n'; c++) {
-    if (*c == '\t') {
-      fields.push_back(current);
-      current.clear();
-    } else {
-      current += *c;
-    }
-  }
-  fields.push_back(current);
-  return fields;
-}
-
 // tshark reads the headers, the UDP checksum and, in whole frames, the correction field of every frame of the case
 void tshark_cut_frames(Bench &bench, const std::vector<std::map<uint64_t, CutSent>> &sent) {
+  const std::vector<std::string> fields = {"frame.number", "eth.type", "vlan.id", "udp.checksum", "ip.hdr_len",
+                                           "ipv6.plen", "ptp.v2.correction.ns", "ptp.v2.correction.subns"};
   for (int port = 0; port < NUM_PORTS; port++) {
     if (sent[port].empty()) continue;
     std::string path = bench.monitors[port].capture.path();
     bench.monitors[port].capture.close();
-    std::string command = "tshark -n -r '" + path +
-                          "' -T fields -E separator=/t -e frame.number -e eth.type -e vlan.id -e udp.checksum "
-                          "-e ip.hdr_len -e ipv6.plen -e ptp.v2.correction.ns -e ptp.v2.correction.subns 2>&1";
-    FILE *pipe = popen(command.c_str(), "r");
-    if (!pipe) {
-      bench.error("cannot run tshark");
-      return;
-    }
-    char line[1024];
     size_t read = 0;
-    while (fgets(line, sizeof(line), pipe)) {
-      if (strstr(line, "Running as user")) continue;
-      std::vector<std::string> fields = split_fields(line);
-      if (fields.size() != 8) {
-        bench.error("tshark on " + path + ": unparsed line " + line);
-        continue;
-      }
-      auto found = sent[port].find(std::strtoull(fields[0].c_str(), nullptr, 10));
-      if (found == sent[port].end()) continue;
+    auto check = [&](const std::vector<std::string> &values) {
+      auto found = sent[port].find(std::strtoull(values[0].c_str(), nullptr, 10));
+      if (found == sent[port].end()) return true;
       read++;
       const CutExpect &want = found->second.expect;
-      std::string where = "tshark on port " + std::to_string(port) + " frame " + fields[0] + " (" +
+      std::string where = "tshark on port " + std::to_string(port) + " frame " + values[0] + " (" +
                           found->second.what + "): ";
-      if (fields[1] != want.ethertype) bench.error(where + "ethertype " + fields[1] + ", sent " + want.ethertype);
-      if (fields[2] != want.vid) bench.error(where + "VID " + fields[2] + ", sent " + want.vid);
-      if (fields[3] != want.checksum) bench.error(where + "UDP checksum " + fields[3] + ", expected " + want.checksum);
-      std::string header = fields[4] + fields[5];
+      if (values[1] != want.ethertype) bench.error(where + "ethertype " + values[1] + ", sent " + want.ethertype);
+      if (values[2] != want.vid) bench.error(where + "VID " + values[2] + ", sent " + want.vid);
+      if (values[3] != want.checksum) bench.error(where + "UDP checksum " + values[3] + ", expected " + want.checksum);
+      std::string header = values[4] + values[5];
       if (header != want.header) bench.error(where + "IP header length " + header + ", sent " + want.header);
-      if (!want.correction) continue;
-      int64_t nanoseconds = std::strtoll(fields[6].c_str(), nullptr, 10);
-      double subns = std::strtod(fields[7].c_str(), nullptr);
+      if (!want.correction) return true;
+      int64_t nanoseconds = std::strtoll(values[6].c_str(), nullptr, 10);
+      double subns = std::strtod(values[7].c_str(), nullptr);
       double want_subns = static_cast<double>(want.corrected & 0xFFFF) / 65536.0;
       // tshark rounds the fraction as it prints it
-      if (fields[6].empty() || nanoseconds != (want.corrected >> 16) || std::abs(subns - want_subns) > 1e-5)
-        bench.error(where + "correction " + fields[6] + " ns + " + fields[7] + ", expected " +
+      if (values[6].empty() || nanoseconds != (want.corrected >> 16) || std::abs(subns - want_subns) > 1e-5)
+        bench.error(where + "correction " + values[6] + " ns + " + values[7] + ", expected " +
                     std::to_string(want.corrected >> 16) + " ns + " + std::to_string(want_subns));
-    }
-    int status = pclose(pipe);
-    if (status != 0) bench.error("tshark exited with status " + std::to_string(status) + " on " + path);
+      return true;
+    };
+    if (!tshark_fields(bench, path, "", {}, fields, check)) return;
     if (read != sent[port].size())
       bench.error("tshark on " + path + ": " + std::to_string(read) + " frames of the case read, " +
                   std::to_string(sent[port].size()) + " delivered");

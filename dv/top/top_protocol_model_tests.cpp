@@ -7,6 +7,7 @@
 #include "bench.h"
 #include "frame_builder.h"
 #include "stream_frames.h"
+#include "top_frames.h"
 #include "top_recovery.h"
 #include "top_tests.h"
 
@@ -23,19 +24,6 @@ constexpr int PREEMPTION_DELAY_BOUND = 20;
 constexpr int IDLE_PORT_START = 12;
 
 uint64_t next_payload_id = 0x7000000;
-
-GmiiFrame line_frame(const std::vector<uint8_t> &data, int gap = AVERAGE_GAP) {
-  GmiiFrame frame;
-  frame.data = data;
-  frame.gap = gap;
-  return frame;
-}
-
-// frame of `length` bytes with FCS, tagged in VID 1 with priority `pcp`
-std::vector<uint8_t> priority_frame(int from, int to, int length, int pcp) {
-  return udp_frame(station_mac(to), station_mac(from), length - FCS_BYTES, next_payload_id++,
-                   {VlanTag{TPID_CTAG, pcp, 0, 1}});
-}
 
 void start(Bench &bench) {
   bench.reset(8);
@@ -173,11 +161,11 @@ std::vector<WholeFrameTrial> express_behind_preemptable(Bench &bench, int port, 
     WholeFrameTrial trial;
     trial.offset = offset;
     uint64_t end = bench.cycle + static_cast<uint64_t>(length / 8 + 20);
-    trial.preemptable_id =
-        send_ending_at(bench, preemptable_from, line_frame(priority_frame(preemptable_from, port, length, PREEMPTABLE_PCP)),
-                       end);
+    trial.preemptable_id = send_ending_at(
+        bench, preemptable_from,
+        line_frame(priority_frame(preemptable_from, port, length, PREEMPTABLE_PCP, next_payload_id)), end);
     trial.express_id = send_ending_at(bench, express_from,
-                                      line_frame(priority_frame(express_from, port, 64, EXPRESS_PCP)),
+                                      line_frame(priority_frame(express_from, port, 64, EXPRESS_PCP, next_payload_id)),
                                       end + static_cast<uint64_t>(offset));
     bench.settle(DRAIN_LIMIT);
     trials.push_back(trial);
@@ -226,7 +214,7 @@ void test_mm_verify_window(Bench &bench) {
       if (!bursts_sent[k] && bench.cycle >= first + TIMER_EARLIEST - 360) {
         for (int frame = 0; frame < burst_frames[k]; frame++)
           for (int from : sources[k])
-            bench.send(from, line_frame(priority_frame(from, port, burst_length, EXPRESS_PCP)));
+            bench.send(from, line_frame(priority_frame(from, port, burst_length, EXPRESS_PCP, next_payload_id)));
         bursts_sent[k] = true;
       }
       if (!plan[k].planned) {
@@ -343,8 +331,9 @@ void test_mm_verify_window(Bench &bench) {
     int from = port + 4;
     int express_from = (port + 5) % NUM_PORTS;
     uint64_t end = bench.cycle + 220;
-    send_ending_at(bench, from, line_frame(priority_frame(from, port, 1500, PREEMPTABLE_PCP)), end);
-    send_ending_at(bench, express_from, line_frame(priority_frame(express_from, port, 64, EXPRESS_PCP)), end + 80);
+    send_ending_at(bench, from, line_frame(priority_frame(from, port, 1500, PREEMPTABLE_PCP, next_payload_id)), end);
+    send_ending_at(bench, express_from,
+                   line_frame(priority_frame(express_from, port, 64, EXPRESS_PCP, next_payload_id)), end + 80);
     bench.settle(DRAIN_LIMIT);
     if (count_logged(bench, port, 'C') == before)
       bench.error("port " + std::to_string(port) + ": preemptable frame not cut after verification succeeded");
@@ -456,8 +445,8 @@ void test_mm_lost_frame(Bench &bench) {
   bench.write(reg::port(port, reg::PREEMPT_CLASSES), PREEMPTABLE_CLASSES);
   bench.write(reg::mm(port, reg::MM_CTRL), mm::PREEMPT_ENABLE | mm::VERIFY_DISABLE);
   int frame_count = 0;
-  auto frame = [&](int length) { return priority_frame(port, to, length, PREEMPTABLE_PCP); };
-  auto express = [&]() { return line_frame(priority_frame(port, to, 64, EXPRESS_PCP)); };
+  auto frame = [&](int length) { return priority_frame(port, to, length, PREEMPTABLE_PCP, next_payload_id); };
+  auto express = [&]() { return line_frame(priority_frame(port, to, 64, EXPRESS_PCP, next_payload_id)); };
   auto whole_frame = [&](int length, const std::vector<size_t> &cuts) {
     std::vector<uint8_t> data = frame(length);
     std::map<size_t, std::vector<GmiiFrame>> between;

@@ -2,7 +2,6 @@
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
-#include <cstring>
 #include <map>
 #include <set>
 
@@ -10,6 +9,8 @@
 #include "frame_builder.h"
 #include "ptp_frames.h"
 #include "stream_frames.h"
+#include "top_capture.h"
+#include "top_frames.h"
 #include "top_tests.h"
 
 namespace nt {
@@ -29,13 +30,6 @@ constexpr uint32_t RETRIMMED_FRAC = 0x8F5C1000;
 
 uint64_t next_payload_id = 0x7000000;
 uint16_t next_sequence = 1;
-
-GmiiFrame line_frame(const std::vector<uint8_t> &data, int gap = AVERAGE_GAP) {
-  GmiiFrame frame;
-  frame.data = data;
-  frame.gap = gap;
-  return frame;
-}
 
 void start(Bench &bench) {
   bench.reset(8);
@@ -178,66 +172,43 @@ void require(Bench &bench, const TcStats &stats, TcAction action, uint64_t at_le
 
 // tshark reads back every correction field and checks every UDP checksum
 void tshark_corrections(Bench &bench, const TcStats &stats) {
+  const std::vector<std::string> fields = {"frame.number", "udp.checksum.status", "ptp.v2.correction.ns",
+                                           "ptp.v2.correction.subns"};
   for (int port = 0; port < NUM_PORTS; port++) {
     const auto &expected = stats.corrections[port];
     if (expected.empty()) continue;
     std::string path = bench.monitors[port].capture.path();
     bench.monitors[port].capture.close();
-    std::string command = "tshark -n -r '" + path +
-                          "' -o udp.check_checksum:TRUE -T fields -E separator=/t -e frame.number "
-                          "-e udp.checksum.status -e ptp.v2.correction.ns -e ptp.v2.correction.subns 2>&1";
-    FILE *pipe = popen(command.c_str(), "r");
-    if (!pipe) {
-      bench.error("cannot run tshark");
-      return;
-    }
-    char line[1024];
     size_t index = 0;
     uint64_t compared = 0;
     uint64_t good_checksums = 0;
-    while (fgets(line, sizeof(line), pipe)) {
-      if (strstr(line, "Running as user")) continue;
-      std::vector<std::string> fields;
-      std::string current;
-      for (const char *c = line; *c && *c != '\n'; c++) {
-        if (*c == '\t') {
-          fields.push_back(current);
-          current.clear();
-        } else {
-          current += *c;
-        }
-      }
-      fields.push_back(current);
-      if (fields.size() != 4) {
-        bench.error("tshark on " + path + ": unparsed line " + line);
-        continue;
-      }
+    auto check = [&](const std::vector<std::string> &values) {
       if (index >= expected.size()) {
         bench.error("tshark on " + path + ": more frames than delivered");
-        break;
+        return false;
       }
       const auto &want = expected[index++];
       // checksum status 0 is bad, 1 good, 3 absent (zero over IPv4) and 4 illegal (zero over IPv6)
-      if (fields[1] == "0" || fields[1] == "4")
-        bench.error("tshark on " + path + " frame " + fields[0] + ": UDP checksum status " + fields[1]);
-      good_checksums += fields[1] == "1";
-      if (!want.first) continue;
-      if (fields[2].empty()) {
-        bench.error("tshark on " + path + " frame " + fields[0] + ": no correction field");
-        continue;
+      if (values[1] == "0" || values[1] == "4")
+        bench.error("tshark on " + path + " frame " + values[0] + ": UDP checksum status " + values[1]);
+      good_checksums += values[1] == "1";
+      if (!want.first) return true;
+      if (values[2].empty()) {
+        bench.error("tshark on " + path + " frame " + values[0] + ": no correction field");
+        return true;
       }
-      int64_t nanoseconds = std::strtoll(fields[2].c_str(), nullptr, 10);
-      double subns = std::strtod(fields[3].c_str(), nullptr);
+      int64_t nanoseconds = std::strtoll(values[2].c_str(), nullptr, 10);
+      double subns = std::strtod(values[3].c_str(), nullptr);
       int64_t want_ns = want.second >> 16;
       double want_subns = static_cast<double>(want.second & 0xFFFF) / 65536.0;
       // tshark rounds the fraction as it prints it
       if (nanoseconds != want_ns || std::abs(subns - want_subns) > 1e-5)
-        bench.error("tshark on " + path + " frame " + fields[0] + ": correction " + fields[2] + " ns + " + fields[3] +
+        bench.error("tshark on " + path + " frame " + values[0] + ": correction " + values[2] + " ns + " + values[3] +
                     ", expected " + std::to_string(want_ns) + " ns + " + std::to_string(want_subns));
       compared++;
-    }
-    int status = pclose(pipe);
-    if (status != 0) bench.error("tshark exited with status " + std::to_string(status) + " on " + path);
+      return true;
+    };
+    if (!tshark_fields(bench, path, "", {"udp.check_checksum:TRUE"}, fields, check)) return;
     if (index != expected.size())
       bench.error("tshark on " + path + ": " + std::to_string(index) + " frames, " + std::to_string(expected.size()) +
                   " delivered");

@@ -7,6 +7,7 @@
 #include "bench.h"
 #include "frame_builder.h"
 #include "pcap_file.h"
+#include "top_frames.h"
 
 namespace nt {
 
@@ -20,14 +21,6 @@ constexpr int PREAMBLE_BYTES = 8;
 constexpr double CYCLE_NS = 2.56;
 constexpr uint64_t DRAIN_LIMIT = 60000;
 
-GmiiFrame line_frame(const std::vector<uint8_t> &data, int gap = AVERAGE_GAP, GapMode mode = GapMode::AVERAGE) {
-  GmiiFrame frame;
-  frame.data = data;
-  frame.gap = gap;
-  frame.gap_mode = mode;
-  return frame;
-}
-
 std::vector<std::vector<uint8_t>> load_cases(Bench &bench, const std::string &name) {
   std::string path = bench.options.cases_dir + "/" + name;
   try {
@@ -38,11 +31,6 @@ std::vector<std::vector<uint8_t>> load_cases(Bench &bench, const std::string &na
 }
 
 uint64_t next_payload_id = 1;
-
-std::vector<uint8_t> unicast(int from, int to, int length_with_fcs, int station = 0) {
-  return udp_frame(station_mac(to, station), station_mac(from, station), length_with_fcs - FCS_BYTES,
-                   next_payload_id++);
-}
 
 void start(Bench &bench) {
   bench.reset(8);
@@ -120,7 +108,8 @@ void run_line_rate_phase(Bench &bench, const char *title, const std::vector<std:
   for (size_t k = 0; k < most; k++) {
     for (int port = 0; port < NUM_PORTS; port++) {
       if (k >= lengths[port].size()) continue;
-      ids[port].push_back(bench.send(port, line_frame(unicast(port, (port + shift) % NUM_PORTS, lengths[port][k]))));
+      ids[port].push_back(
+          bench.send(port, line_frame(unicast(port, (port + shift) % NUM_PORTS, lengths[port][k], next_payload_id))));
     }
   }
   bench.drain(400000);
@@ -267,7 +256,7 @@ void test_latency(Bench &bench) {
   start(bench);
   learn_stations(bench);
 
-  uint64_t id = bench.send(0, line_frame(unicast(0, 1, MIN_LENGTH)));
+  uint64_t id = bench.send(0, line_frame(unicast(0, 1, MIN_LENGTH, next_payload_id)));
   bench.drain(DRAIN_LIMIT);
   check_latency(bench, id, "unicast", 1);
 
@@ -278,7 +267,7 @@ void test_latency(Bench &bench) {
   // eight express frames whose terminates share one cycle, each to its own idle egress port
   std::vector<uint64_t> ids;
   for (int port = 0; port < NUM_PORTS; port++)
-    ids.push_back(bench.send(port, line_frame(unicast(port, (port + 1) % NUM_PORTS, MIN_LENGTH))));
+    ids.push_back(bench.send(port, line_frame(unicast(port, (port + 1) % NUM_PORTS, MIN_LENGTH, next_payload_id))));
   bench.drain(DRAIN_LIMIT);
   for (int port = 0; port < NUM_PORTS; port++) {
     if (bench.sent[ids[port]].end_cycle != bench.sent[ids[0]].end_cycle) bench.error("terminates not aligned");
@@ -298,8 +287,8 @@ void test_forwarding(Bench &bench) {
   // unicast to every learned station
   std::vector<uint64_t> unicast_ids;
   for (int port = 0; port < NUM_PORTS; port++) {
-    unicast_ids.push_back(
-        bench.send(port, line_frame(unicast(port, (port + 3) % NUM_PORTS, 64 + 37 * port, 1), 5, GapMode::MINIMUM)));
+    std::vector<uint8_t> data = unicast(port, (port + 3) % NUM_PORTS, 64 + 37 * port, next_payload_id, 1);
+    unicast_ids.push_back(bench.send(port, line_frame(data, 5, GapMode::MINIMUM)));
   }
   bench.drain(DRAIN_LIMIT);
 
@@ -620,7 +609,7 @@ void test_rx_errors(Bench &bench) {
 
   auto frame = [](int length_with_fcs) {
     GmiiFrame out = line_frame(length_with_fcs >= 64
-                                   ? unicast(0, 1, length_with_fcs)
+                                   ? unicast(0, 1, length_with_fcs, next_payload_id)
                                    : raw_frame(station_mac(1), station_mac(0), length_with_fcs - 4, next_payload_id++),
                                5, GapMode::MINIMUM);
     return out;
@@ -692,8 +681,8 @@ void test_rx_errors(Bench &bench) {
   bench.send(2, disabled_fcs);
 
   // MAX_FRAME of a port is inclusive
-  bench.send(limited, line_frame(unicast(limited, 1, 1518), 5, GapMode::MINIMUM));
-  bench.send(limited, line_frame(unicast(limited, 1, 1519), 5, GapMode::MINIMUM));
+  bench.send(limited, line_frame(unicast(limited, 1, 1518, next_payload_id), 5, GapMode::MINIMUM));
+  bench.send(limited, line_frame(unicast(limited, 1, 1519, next_payload_id), 5, GapMode::MINIMUM));
   bench.finish(DRAIN_LIMIT);
 }
 
@@ -717,7 +706,7 @@ void test_runt_storm(Bench &bench) {
   std::uniform_int_distribution<int> any_length(MIN_LENGTH, 1518);
   for (int k = 0; k < 300; k++) {
     int length = k % 3 == 0 ? MIN_LENGTH : any_length(bench.random);
-    bench.send(0, line_frame(unicast(0, 1, length)));
+    bench.send(0, line_frame(unicast(0, 1, length, next_payload_id)));
   }
   bench.finish(DRAIN_LIMIT);
 }
@@ -731,7 +720,7 @@ void fault_phase(Bench &bench, int port, uint8_t code) {
     bench.error("PORT_STATUS of port " + std::to_string(port) + " clear while a fault is received");
   bench.model.set_link_fault(port, true);
   for (int k = 0; k < 4; k++) {
-    bench.send(0, line_frame(unicast(0, port, 100 + 50 * k)));
+    bench.send(0, line_frame(unicast(0, port, 100 + 50 * k, next_payload_id)));
     bench.run(30);
   }
   while (!bench.drivers[port].idle() || !bench.model.idle()) bench.tick();
@@ -747,7 +736,7 @@ void fault_phase(Bench &bench, int port, uint8_t code) {
   bench.run(128 + 64);
   if (bench.read(reg::port(port, reg::PORT_STATUS)) & 1)
     bench.error("PORT_STATUS of port " + std::to_string(port) + " still set 128 cycles after the fault");
-  bench.send(0, line_frame(unicast(0, port, 300)));
+  bench.send(0, line_frame(unicast(0, port, 300, next_payload_id)));
   bench.drain(DRAIN_LIMIT);
 }
 
@@ -760,7 +749,7 @@ void test_link_fault(Bench &bench) {
 
   // a frame on the line when a fault begins is sent to its end, then remote fault follows
   const int busy = 3;
-  uint64_t long_frame = bench.send(0, line_frame(unicast(0, busy, MAX_LENGTH)));
+  uint64_t long_frame = bench.send(0, line_frame(unicast(0, busy, MAX_LENGTH, next_payload_id)));
   while (!bench.monitors[busy].in_frame()) bench.tick();
   uint64_t sets_before = bench.monitors[busy].fault_sets;
   bench.drivers[busy].send_ordered_set(LOCAL_FAULT, 800);
@@ -800,8 +789,8 @@ void test_link_fault(Bench &bench) {
   bench.write(reg::port(held, reg::PORT_CTRL), 0x207 & ~ctrl::TX_ENABLE);
   uint64_t frames_before = bench.monitors[held].frames;
   for (int k = 0; k < 6; k++) {
-    bench.send(0, line_frame(unicast(0, held, 80 + 200 * k)));
-    bench.send(2, line_frame(unicast(2, held, 1500 - 200 * k)));
+    bench.send(0, line_frame(unicast(0, held, 80 + 200 * k, next_payload_id)));
+    bench.send(2, line_frame(unicast(2, held, 1500 - 200 * k, next_payload_id)));
   }
   bench.run(2000);
   if (bench.monitors[held].frames != frames_before) bench.error("port with TX_ENABLE clear transmitted");
@@ -840,7 +829,7 @@ void test_arbitration(Bench &bench) {
   for (int k = 0; k < 150; k++) {
     for (int port = 0; port < NUM_PORTS; port++) {
       int destination = port == shared_port ? shared_port + 1 : shared_port;
-      bench.send(port, line_frame(unicast(port, destination, MIN_LENGTH + extra(bench.random)),
+      bench.send(port, line_frame(unicast(port, destination, MIN_LENGTH + extra(bench.random), next_payload_id),
                                   MIN_RX_GAP + extra(bench.random) / 2, GapMode::MINIMUM));
       // a runt with an error character makes no request, so it moves no pick
       if (k % 10 == port % 10) {
@@ -868,7 +857,8 @@ void mixed_traffic(Bench &bench, int frames_per_port) {
   for (int k = 0; k < frames_per_port; k++) {
     for (int port = 0; port < NUM_PORTS; port++) {
       int length = k % 4 == 0 ? MIN_LENGTH : any_length(bench.random);
-      bench.send(port, line_frame(unicast(port, (port + 1 + k % (NUM_PORTS - 1)) % NUM_PORTS, length), 24));
+      bench.send(port,
+                 line_frame(unicast(port, (port + 1 + k % (NUM_PORTS - 1)) % NUM_PORTS, length, next_payload_id), 24));
     }
   }
 }
@@ -995,7 +985,7 @@ void smoke_body(Bench &bench, int frames_per_port) {
   directed.timestamp_tag = 3;
   directed.data = udp_frame(station_mac(2), station_mac(8), 400, next_payload_id++);
   bench.send_host(directed);
-  GmiiFrame bad = line_frame(unicast(2, 3, 200));
+  GmiiFrame bad = line_frame(unicast(2, 3, 200, next_payload_id));
   bad.bad_fcs = true;
   bench.send(2, bad);
   bench.send(2, line_frame(raw_frame(station_mac(3), station_mac(2), 40, next_payload_id++)));
@@ -1048,13 +1038,13 @@ void test_no_buffer(Bench &bench) {
   auto held_for = [&](int from) { return from < held_ports ? (from + 1) % held_ports : from % held_ports; };
   for (int k = 0; k < fill_frames / NUM_PORTS; k++)
     for (int port = 0; port < NUM_PORTS; port++)
-      bench.send(port, line_frame(unicast(port, held_for(port), frame_length)));
+      bench.send(port, line_frame(unicast(port, held_for(port), frame_length, next_payload_id)));
   while (!bench.traffic_idle()) bench.run(100);
   bench.run(200);
 
   std::vector<uint64_t> ids;
   for (int k = 0; k < fitting + refused; k++) {
-    GmiiFrame frame = line_frame(unicast(last_source, held_for(last_source), frame_length));
+    GmiiFrame frame = line_frame(unicast(last_source, held_for(last_source), frame_length, next_payload_id));
     frame.no_buffer = k >= fitting;
     ids.push_back(bench.send(last_source, frame));
   }
