@@ -34,6 +34,8 @@ module nt_stream_gate_check
   logic      ascending;
   ptp_time_t place_limit;
 
+  // The engine takes the time a cycle after the unit's input, so a write is checked in the next
+  // cycle, against the time of its own cycle.
   assign place_limit = time_add(now, PLACE_MARGIN_NS);
 
   always_comb begin
@@ -54,25 +56,26 @@ module nt_stream_gate_check
   // time change is left out, as its state was formed at the old time
   list_ahead_of_time :
   assert property (@(posedge clk) disable iff (!rst_n)
-      write && !clearing && !jump && run && !placing && record_epoch == epoch |->
-      !time_at_or_after(now, next_change))
+      $past(write && !clearing && run && !placing) && !jump && $past(record_epoch) == epoch |->
+      !time_at_or_after(now, $past(next_change)))
   else $error("gate list fell behind the time: now %0d.%09d, next change %0d.%09d", now.sec, now.ns,
-              next_change.sec, next_change.ns);
+              $past(next_change.sec), $past(next_change.ns));
 
   swap_ahead_of_time :
   assert property (@(posedge clk) disable iff (!rst_n)
-      write && !clearing && !jump && pend && !restart && swap_known && record_epoch == epoch |->
-      !time_at_or_after(now, swap_time))
+      $past(write && !clearing && pend && !restart && swap_known) && !jump &&
+      $past(record_epoch) == epoch |->
+      !time_at_or_after(now, $past(swap_time)))
   else $error("gate swap time passed before the swap");
 
   // a list placed again after a time change walks to its placement time before it comes
   placement_ahead_of_time :
   assert property (@(posedge clk) disable iff (!rst_n)
-      write && !clearing && !jump && record_epoch == epoch &&
-      ((pend && restart && swap_known) || (run && placing)) |->
-      !time_at_or_after(place_limit, place_time))
-  else $error("gate placement time %0d.%09d reached before the list was placed", place_time.sec,
-              place_time.ns);
+      $past(write && !clearing && ((pend && restart && swap_known) || (run && placing))) &&
+      !jump && $past(record_epoch) == epoch |->
+      !time_at_or_after(place_limit, $past(place_time)))
+  else $error("gate placement time %0d.%09d reached before the list was placed",
+              $past(place_time.sec), $past(place_time.ns));
 
   mail_taken_when_offered :
   assert property (@(posedge clk) disable iff (!rst_n) mail_taken |-> mail_valid)

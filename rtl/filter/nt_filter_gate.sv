@@ -127,9 +127,17 @@ module nt_filter_gate
   assign filter_cmd = op.kind == MAINT_UNIT_CMD && op.table_id == TBL_FILTER;
   assign gate_cmd = op.kind == MAINT_UNIT_CMD && op.table_id inside {TBL_GATE, TBL_GATE_LIST};
 
-  always_comb begin
-    rsp_valid = filter_rsp_valid || gate_rsp_valid;
-    rsp = filter_rsp_valid ? filter_rsp : gate_rsp;
+  // table answers, registered at the output
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_valid <= 1'b0;
+    end else begin
+      rsp_valid <= filter_rsp_valid || gate_rsp_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rsp <= filter_rsp_valid ? filter_rsp : gate_rsp;
   end
 
   // cycles 7 and 8: filter

@@ -57,6 +57,8 @@ module nt_gate_search
   logic          [            32:0] near_ns;
   logic          [       SEC_W-1:0] seconds_up;
   logic          [       SEC_W-1:0] seconds_down;
+  logic          [     SEC_LOW_W:0] seconds_up_low;
+  logic          [     SEC_LOW_W:0] seconds_down_low;
   logic          [CYCLE_TIME_W-1:0] period;
   logic          [       SEC_W-1:0] seconds;
   logic          [     SEC_LOW_W:0] seconds_low;
@@ -143,6 +145,9 @@ module nt_gate_search
         // a base ahead of the target counts back from the base instead; the two times are
         // ordered into registers a cycle ahead, so the subtractors see no compare or select
         ahead <= time_at_or_after(start_time, target);
+        // the seconds on either side of the target, low halves here and high halves next
+        seconds_up_low <= {1'b0, target.sec[SEC_LOW_W-1:0]} + 1'b1;
+        seconds_down_low <= {1'b0, target.sec[SEC_LOW_W-1:0]} - 1'b1;
         if (time_at_or_after(start_time, target)) begin
           later   <= start_time;
           earlier <= target;
@@ -159,6 +164,10 @@ module nt_gate_search
         nanoseconds <= {1'b0, later.ns} - {1'b0, earlier.ns};
         remainder <= '0;
         step <= '0;
+        seconds_up <= {target.sec[SEC_W-1:SEC_LOW_W] + SEC_HIGH_W'(seconds_up_low[SEC_LOW_W]),
+                       seconds_up_low[SEC_LOW_W-1:0]};
+        seconds_down <= {target.sec[SEC_W-1:SEC_LOW_W] - SEC_HIGH_W'(seconds_down_low[SEC_LOW_W]),
+                         seconds_down_low[SEC_LOW_W-1:0]};
       end
       SEARCH_BORROW: begin
         // the difference less one is formed beside it, as a + ~b, to keep a borrow chain off
@@ -200,14 +209,12 @@ module nt_gate_search
         gap <= (ahead != extend) ? remainder : period - remainder;
       end
       SEARCH_SUM: begin
-        // the nanoseconds moved by the gap, and both seconds it can carry into, side by side
+        // the nanoseconds moved by the gap
         if (extend) begin
           near_ns <= {1'b0, target.ns} - {3'b0, gap};
         end else begin
           near_ns <= {1'b0, target.ns} + {3'b0, gap};
         end
-        seconds_up   <= target.sec + 1'b1;
-        seconds_down <= target.sec - 1'b1;
       end
       SEARCH_RESULT: begin
         result <= target;
@@ -237,13 +244,15 @@ module nt_gate_search
   assign seconds_less_high = later.sec[SEC_W-1:SEC_LOW_W] + ~earlier.sec[SEC_W-1:SEC_LOW_W] +
       SEC_HIGH_W'(seconds_less_low[SEC_LOW_W]);
 
-  // the seconds remainder and its complement, kept for the second pass
+  // The seconds remainder is kept for the second pass, and its complement is formed in the first
+  // step of that pass, which does not add it yet, so that no cycle holds two subtractions in series.
   always_ff @(posedge clk) begin
     if (state == SEARCH_SECONDS && step == 6'(SEC_W - 1)) begin
       seconds_rem <= doubled_less[REM_W] ? doubled[CYCLE_TIME_W-1:0] :
           doubled_less[CYCLE_TIME_W-1:0];
-      seconds_rem_less <= {2'b0, (doubled_less[REM_W] ? doubled[CYCLE_TIME_W-1:0] :
-                                  doubled_less[CYCLE_TIME_W-1:0])} - {2'b0, period};
+    end
+    if (state == SEARCH_MIX && !half) begin
+      seconds_rem_less <= {2'b0, seconds_rem} - {2'b0, period};
     end
   end
 

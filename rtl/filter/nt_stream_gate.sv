@@ -46,7 +46,10 @@ module nt_stream_gate
     ptp_time_t          now;
   } ring_entry_t;
 
+  ptp_time_t                     now_view;
+  logic                          jump_view;
   logic        [  ARRIVAL_W-1:0] cycle_count;
+  logic        [     RING_W-1:0] ring_write_addr;
   logic        [    EPOCH_W-1:0] epoch;
   ptp_time_t                     now_ahead;
   ring_entry_t                   ring_write_data;
@@ -69,23 +72,39 @@ module nt_stream_gate
   logic        [GATE_CHANGES:0] s9_count;
   gate_state_t                   s9_state;
 
-  // the arbiter's cycle counter, zero in the first cycle after reset
+  // The time is registered at the input and every user takes it a cycle late. The ring therefore
+  // writes each cycle's time in the next cycle, at the counter less one, and stays exact.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cycle_count <= '0;
-      epoch <= '0;
+      jump_view <= 1'b0;
     end else begin
-      cycle_count <= cycle_count + 1'b1;
-      epoch <= epoch + EPOCH_W'(time_in.jump);
+      jump_view <= time_in.jump;
     end
   end
 
   always_ff @(posedge clk) begin
-    now_ahead <= time_add(time_in.now, AHEAD_NS);
+    now_view <= time_in.now;
+  end
+
+  // the arbiter's cycle counter, zero in the first cycle after reset
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycle_count <= '0;
+      ring_write_addr <= '1;
+      epoch <= '0;
+    end else begin
+      cycle_count <= cycle_count + 1'b1;
+      ring_write_addr <= cycle_count[RING_W-1:0];
+      epoch <= epoch + EPOCH_W'(jump_view);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    now_ahead <= time_add(now_view, AHEAD_NS);
   end
 
   // time of each of the last 64 cycles; the look-back is at most 45
-  assign ring_write_data = '{epoch: epoch + EPOCH_W'(time_in.jump), now: time_in.now};
+  assign ring_write_data = '{epoch: epoch + EPOCH_W'(jump_view), now: now_view};
   assign ring_read_addr = RING_W'(time_arrival - ARRIVAL_W'(RX_REQ_LATENCY));
 
   nt_ram_1r1w #(
@@ -94,7 +113,7 @@ module nt_stream_gate
   ) u_time_ring (
       .clk            (clk),
       .write_enable   (1'b1),
-      .write_addr     (cycle_count[RING_W-1:0]),
+      .write_addr     (ring_write_addr),
       .write_data     (ring_write_data),
       .write_all_tiles(1'b0),
       .read_enable    (time_valid),
@@ -129,9 +148,9 @@ module nt_stream_gate
     ) u_engine (
         .clk            (clk),
         .rst_n          (rst_n),
-        .now            (time_in.now),
+        .now            (now_view),
         .now_ahead      (now_ahead),
-        .jump           (time_in.jump),
+        .jump           (jump_view),
         .epoch          (epoch),
         .visit_valid    (visit_valid),
         .visit_index    (visit_index),
