@@ -22,53 +22,57 @@ module nt_egress_bank_arb
     output logic  [NUM_READERS-1:0]            rsp_hit
 );
 
-  localparam int LEVELS = $clog2(NUM_READERS);
-  localparam int LEAVES = 1 << LEVELS;
-
   // a discard read waits while a deferred count of the bank waits
   logic [NUM_READERS-1:0] eligible;
+  logic [NUM_READERS-1:0] request;
 
   assign eligible = req_valid & ~(req_discard & {NUM_READERS{hold_discard}});
+  assign request  = eligible & {NUM_READERS{enable}};
 
-  // minimum tree over {valid, key} carrying the cell and copies; the lower index wins a tie
-  logic              node_valid [2*LEAVES-1];
-  logic  [KEY_W-1:0] node_key   [2*LEAVES-1];
-  cell_t             node_cell  [2*LEAVES-1];
-  logic  [      3:0] node_copies[2*LEAVES-1];
+  // The least key wins and the lower index wins a tie. Every pair of keys is compared at once and the
+  // winner is taken one-hot, so a key passes a single comparator on its way to a grant.
+  logic [NUM_READERS-1:0] beats[NUM_READERS];
+  logic [NUM_READERS-1:0] same_cell[NUM_READERS];
 
-  for (genvar leaf = 0; leaf < LEAVES; leaf++) begin : g_leaf
-    if (leaf < NUM_READERS) begin : g_used
-      assign node_valid[LEAVES-1+leaf] = eligible[leaf] && enable;
-      assign node_key[LEAVES-1+leaf] = req_key[leaf];
-      assign node_cell[LEAVES-1+leaf] = req_cell[leaf];
-      assign node_copies[LEAVES-1+leaf] = req_copies[leaf];
-    end else begin : g_pad
-      assign node_valid[LEAVES-1+leaf] = 1'b0;
-      assign node_key[LEAVES-1+leaf] = '1;
-      assign node_cell[LEAVES-1+leaf] = '0;
-      assign node_copies[LEAVES-1+leaf] = '0;
+  for (genvar first = 0; first < NUM_READERS; first++) begin : g_first
+    assign beats[first][first] = 1'b1;
+    assign same_cell[first][first] = 1'b1;
+
+    for (genvar second = first + 1; second < NUM_READERS; second++) begin : g_second
+      logic first_ahead;
+      logic cell_match;
+
+      assign first_ahead = req_key[first] <= req_key[second];
+      assign beats[first][second] = first_ahead;
+      assign beats[second][first] = !first_ahead;
+
+      assign cell_match = req_cell[first] == req_cell[second];
+      assign same_cell[first][second] = cell_match;
+      assign same_cell[second][first] = cell_match;
     end
   end
 
-  for (genvar node = 0; node < LEAVES - 1; node++) begin : g_node
-    logic take_right;
-    assign take_right = node_valid[2*node+2]
-        && (!node_valid[2*node+1] || node_key[2*node+2] < node_key[2*node+1]);
-    assign node_valid[node] = node_valid[2*node+1] || node_valid[2*node+2];
-    assign node_key[node] = take_right ? node_key[2*node+2] : node_key[2*node+1];
-    assign node_cell[node] = take_right ? node_cell[2*node+2] : node_cell[2*node+1];
-    assign node_copies[node] = take_right ? node_copies[2*node+2] : node_copies[2*node+1];
+  logic [NUM_READERS-1:0] winner;
+
+  for (genvar r = 0; r < NUM_READERS; r++) begin : g_winner
+    assign winner[r] = request[r] && &(beats[r] | ~request);
   end
 
   // one read serves every reader asking for the winner's cell
-  cell_t win_cell;
-
-  assign win_cell = node_cell[0];
+  cell_t       win_cell;
+  logic  [3:0] win_copies;
 
   always_comb begin
+    win_cell   = '0;
+    win_copies = '0;
     for (int r = 0; r < NUM_READERS; r++) begin
-      grant[r] = node_valid[0] && eligible[r] && req_cell[r] == win_cell;
+      win_cell   = win_cell | (req_cell[r] & {CELL_W{winner[r]}});
+      win_copies = win_copies | (req_copies[r] & {4{winner[r]}});
     end
+  end
+
+  for (genvar r = 0; r < NUM_READERS; r++) begin : g_grant
+    assign grant[r] = eligible[r] && |(winner & same_cell[r]);
   end
 
   // served readers ride along with the read until its response
@@ -83,7 +87,7 @@ module nt_egress_bank_arb
         served_pipe[s] <= '0;
       end
     end else begin
-      bank_valid <= node_valid[0];
+      bank_valid <= |request;
       served_pipe[0] <= grant;
       for (int s = 1; s < HIT_DELAY; s++) begin
         served_pipe[s] <= served_pipe[s-1];
@@ -92,9 +96,9 @@ module nt_egress_bank_arb
   end
 
   always_ff @(posedge clk) begin
-    if (node_valid[0]) begin
+    if (|request) begin
       bank_cell   <= win_cell;
-      bank_copies <= node_copies[0];
+      bank_copies <= win_copies;
     end
   end
 
