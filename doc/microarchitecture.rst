@@ -92,6 +92,33 @@ Transmit stream (``nt_stream_if``, bundled as ``nt_stream_bus_if``)
 
 The egress block drives edited frames, destination address first, without FCS, with ``meta`` valid on ``sop``. The MAC raises ``ready`` in every cycle in which it takes a beat. Once a frame has started, the MAC takes a beat in every cycle until ``eop`` except where it inserts nothing, and a cycle with ``ready`` high and ``valid`` low inside a frame is an underrun. On an underrun, or a beat with ``err`` set, the MAC ends the frame on the line with an error character, counts it, and takes and discards the remaining beats of the frame. A frame's ``sop`` beat is valid at most 10 cycles after its enqueue on an idle port. The MAC starts a frame only in a cycle in which ``start_ok`` is high. A ``sop`` beat that is offered with ``start_ok`` low and not taken can be withdrawn: the egress block keeps it one more cycle with ``start_ok`` low and then drops ``valid``, and the frame goes back to its queue. The port's transparent clock stage takes the ``sop`` beat in the cycle in which the MAC decides to start the frame, and every later beat one cycle before the MAC takes it, so the start character is on ``gmii_txd`` exactly 4 cycles after the ``sop`` beat is taken. The stage reads ``meta.edit`` and ``meta.ingress_elapsed`` at the ``sop`` beat.
 
+Port preemption state (``preempt_state_t``)
+-------------------------------------------
+
+Each port gives the egress block the state of its preemptable transmit MAC, which the guard band of express frames needs (Egress scheduler, Guard bands, in the interface reference). The record is defined in ``nt_mm_pkg`` and registered at the port, so each field shows the state of the cycle before. It has no handshake, and the ports a build lacks drive zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``active``
+     - 1
+     - preemption active (``MM_STATUS.PREEMPT_ACTIVE``)
+   * - ``add_frag_size``
+     - 2
+     - ``MM_CTRL.ADD_FRAG_SIZE``
+   * - ``sending``
+     - 1
+     - the preemptable MAC is making the slots of an mPacket or its padding, or has a verify or respond mPacket queued
+   * - ``whole``
+     - 1
+     - the preemptable MAC is making the slots of a frame that started while preemption was not active
+   * - ``hold``
+     - 1
+     - ``hold_request`` asserted while preemption is active
+
 Table command (``nt_tbl_cmd_if``)
 ---------------------------------
 

@@ -110,7 +110,7 @@ Every mPacket keeps the transmit gap and deficit idle count of the port, so each
 Preemption delay
 ----------------
 
-The preemption delay of an express frame is the number of cycles from the first cycle in which it is waiting to its start character on ``gmii_txd``, less the 4 cycles it takes on an idle line. With ``ADD_FRAG_SIZE`` at 0 it must not exceed 20 cycles (160 byte times). The worst case is an express frame that begins to wait one cycle after a 123-byte preemptable frame has started: 16 data slots, two cycles of gap and half a word of lane offset, 17.5 cycles. Behind a cut, the express frame waits at most for the rest of the fragment up to the boundary, the mCRC word and the gap.
+The preemption delay of an express frame is the number of cycles from the first cycle in which it is waiting to its start character on ``gmii_txd``, less the 4 cycles it takes on an idle line. With ``ADD_FRAG_SIZE`` at 0 it must not exceed 20 cycles (160 byte times). The worst case is an express frame that begins to wait one cycle after a 123-byte preemptable frame has started: 16 data slots, two cycles of gap and half a word of lane offset, 17.5 cycles. Behind a cut, the express frame waits at most for the rest of the fragment up to the boundary, the mCRC word and the gap. The egress scheduler counts the longest such wait in the guard band of an express frame (Egress scheduler, Guard bands), and the port gives it the state of its preemptable MAC for that purpose.
 
 Verification
 ------------

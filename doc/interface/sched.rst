@@ -61,7 +61,44 @@ where ``L`` is the frame length as stored (without FCS). The 22 bytes cover the 
 
 at the pick cycle's time ``t``. A frame that passes this test and is offered 7 cycles later passes the start permit, because its length as it leaves is at most ``L + 10`` bytes. The test holds for a time increment of up to 18/7 ns a cycle.
 
-A window is sized for a frame from ``S(L)``. A gate event takes effect up to 2 ns after its instant, so a frame of length ``L`` that waits while its gate opens, with its MAC idle, is sent in a window of ``W`` ns (from the opening to the close ``G``) when ``D(L) + 20 <= W``. In a window of 300 ns, frames of up to 852 bytes are sent, and longer frames are not picked.
+An express frame can also wait at its MAC for the preemptable MAC of its port, which may take the line in the cycles between the pick and the offer or hold it already. While the preemptable MAC may hold the line at the pick, an express class (its bit in ``PREEMPT_CLASSES`` clear) is eligible only when it also passes
+
+``S(L) + P <= G' - t``
+
+where ``P`` bounds the wait of the express frame from its offer to its start and ``G'`` is the close time of the class in the cycle before the pick. ``G'`` equals ``G`` except in a cycle in which ``G`` changes, so in the cycle in which its gate opens such a class is not yet eligible. ``P`` is the longest wait in cycles at 18/7 ns a cycle, rounded up to whole nanoseconds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frame on the preemptable MAC
+     - Longest wait (cycles)
+     - ``P`` (ns)
+   * - cut, ``ADD_FRAG_SIZE`` 0
+     - 18
+     - 47
+   * - cut, ``ADD_FRAG_SIZE`` 1
+     - 26
+     - 67
+   * - cut, ``ADD_FRAG_SIZE`` 2
+     - 34
+     - 88
+   * - cut, ``ADD_FRAG_SIZE`` 3
+     - 42
+     - 108
+   * - sent whole
+     - 259
+     - 666
+
+The worst case of a frame that can be cut is a preemptable frame or continuation that starts in the cycle before the express frame is offered. It is cut after ``64 * (1 + ADD_FRAG_SIZE)`` frame bytes at the earliest, so a frame of up to ``64 * (1 + ADD_FRAG_SIZE) + 59`` bytes is sent whole, and its last slot comes ``8 * ADD_FRAG_SIZE + 15`` cycles after the offer. The gap and the lane alignment add up to 2 cycles, and the express frame starts in the cycle after. A verify or respond mPacket ends sooner. The row sent whole applies when preemption was not active in cycle ``t - 2`` of a pick in cycle ``t``, or when the preemptable MAC was then sending a frame that started while preemption was not active. Its wait is that of the longest frame as it leaves (2,054 bytes, a ``MAX_FRAME`` of 2,048 with a tag pushed and an R-TAG inserted), 257 slots and the same 2 cycles and start cycle. Otherwise the row of the port's ``ADD_FRAG_SIZE`` in cycle ``t - 2`` applies.
+
+The preemptable MAC may hold the line when, at the pick in cycle ``t``, either of these holds:
+
+* in cycle ``t - 1`` the preemptable MAC was sending an mPacket (a frame or fragment up to its last slot, its padding, or a verify or respond mPacket) or had a verify or respond mPacket waiting to be sent,
+* a frame of the port's preemptable channel was picked before cycle ``t`` and its eop beat had not been taken by the preemptable MAC before cycle ``t``, unless the port's hold was in effect in cycle ``t - 1`` and ``hold_request`` is still asserted in cycle ``t``.
+
+The hold is in effect while ``hold_request`` is asserted and preemption is active. A frame that has not started, or that has been cut, cannot take the line while it lasts. Without the preemptable MAC holding the line, and for a preemptable class, the rule is ``S(L) <= G - t`` alone.
+
+A window is sized for a frame from ``S(L)``. A gate event takes effect up to 2 ns after its instant, so a frame of length ``L`` that waits while its gate opens, with its MAC idle, is sent in a window of ``W`` ns (from the opening to the close ``G``) when ``D(L) + 20 <= W``. In a window of 300 ns, frames of up to 852 bytes are sent, and longer frames are not picked. An express frame picked while the preemptable MAC may hold the line is picked a cycle after the opening at the earliest and needs ``D(L) + 23 + P <= W``, so with ``ADD_FRAG_SIZE`` 0 frames of up to 696 bytes are sent in a window of 300 ns.
 
 ``G`` is the earliest of three times:
 
@@ -78,7 +115,7 @@ The test is repeated when the MAC starts the frame, because a frame can wait aft
 
 A frame whose permit is low while it is offered is not started and does not hold its MAC. It goes back to the head of its class queue, ahead of the frames of its class enqueued after it, with its buffer cells and its other copies unchanged, and it is picked again by the rules of the egress scheduling section once its class is eligible. Its MAC picks again as though it had not been picked, so a frame of another eligible class waiting on that MAC starts on ``gmii_txd`` no later than 24 cycles after the later of two cycles: the first cycle whose time fails the permit of the returned frame, and the cycle of the terminate character of the frame on the line, whichever MAC sent it. A returned frame keeps its place in the order of its class, so it leaves ahead of every later frame of its class in the class's next window with room for it.
 
-With the transmitter idle, a frame waiting in a queue whose gate opens in cycle ``t`` and whose class is eligible in that cycle is offered to its MAC with the permit asserted in cycle ``t + 7``, which on an idle line is the MAC's start decision. A frame picked with its MAC idle is therefore sent in its window and never returned, except when the preemptable MAC of the port takes the line before it (an express frame waits for the cut of the preemptable frame, and a preemptable frame for the end of the express frame) or a write that sets ``GATE_ENABLE`` takes effect between the pick and the start. A swap or a replacement is placed at least 2,048 ns ahead, so its close is part of ``G`` at the pick. A frame picked while the frame ahead of it on its MAC is still being sent is offered when that frame ends, and if its permit then fails it goes back once, because its next pick finds the MAC idle. The permit reaches the MAC as ``start_ok`` of the transmit stream.
+With the transmitter idle, a frame waiting in a queue whose gate opens in cycle ``t`` and whose class is eligible in that cycle is offered to its MAC with the permit asserted in cycle ``t + 7``, which on an idle line is the MAC's start decision. A frame picked with its MAC idle is therefore sent in its window and never returned. An express frame that waits for the preemptable MAC starts within the wait ``P`` of the guard band and passes its permit too. The exceptions are a preemptable frame that waits for the end of express frames on the line, a write that sets ``GATE_ENABLE`` taking effect between the pick and the start, and, for an express frame, a change of the port's preemption state (``MM_CTRL``, the verification result, a link fault or ``ADD_FRAG_SIZE``) or a release of the port's hold within the 7 cycles after the pick. A swap or a replacement is placed at least 2,048 ns ahead, so its close is part of ``G`` at the pick. A frame picked while the frame ahead of it on its MAC is still being sent is offered when that frame ends, and if its permit then fails it goes back once, because its next pick finds the MAC idle. The permit reaches the MAC as ``start_ok`` of the transmit stream.
 
 Credit-based shaper
 -------------------

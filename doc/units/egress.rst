@@ -116,12 +116,14 @@ Guard bands
 
 Each class has four close times kept as countdowns: the run close, loaded when the class opens at an entry start or a cycle start, the cycle close (next cycle start plus the class's open run from entry 0), the swap close (swap time plus the open run from the new list's entry 0) and the replacement close (replacement time plus the open run from the oper list's entry 0). The registered close time of the class is the least of the four, formed as the least of two pairs. Every value that a list start or an entry change loads into them is kept ready in a countdown of its own, so the close time is selected from registers with no add in front of the compares. The swap and the next cycle start each keep the first close of the list and the close one cycle later, and the run close of every class that opens with the prefetched entry is formed in the cycle after its runs arrive. The head frame's guard duration, ``ceil((length + 22) * 82 / 256) + 18`` ns with the 7 cycles from the pick to the start permit counted as 18 ns, is computed at enqueue and kept in the queue. The 18 ns are folded into the rounding constant of the duration, so no add follows the multiply, and the link RAM carries the successor's duration, so the new head's duration is known in the cycle the head moves. Eligibility is then one compare of two registered values, which keeps the time compare out of the selection path.
 
+An express frame can wait at its MAC for the preemptable MAC of its port, so an express class also needs the wait ``P`` of the interface reference while that MAC may hold the line. ``nt_egress_dest`` keeps a second close time for each class, registered from the close of the cycle before less that cycle's time step and less ``P``, so it is the time left to the close of the cycle before. The lag is conservative where the close moves later, which delays the pick of such a class by a cycle at the opening, and a close that moves earlier by more than a step is a swap or replacement close at least 2,048 ns ahead, which every frame with its wait fits. ``P`` is chosen from the port's ``preempt_state`` record (``nt_mm_pkg``), registered at the port: the wait of the longest whole frame while preemption is not active or a whole frame is on the line, and otherwise the cut wait of the port's ``ADD_FRAG_SIZE``, all constants of ``nt_sched_pkg``. The preemptable MAC may hold the line while the record shows it sending, or while the preemptable channel has a frame picked (``preemptable_picked`` of ``nt_sched``) or held (``nt_sched_track``) unless the hold is in effect at the port and still requested. An express class is then eligible when both compares pass, so the new terms add an AND and an OR after the compares and no add, and with no such wait the eligibility is as before. A preemptable class keeps the one compare.
+
 Review case R1 follows from the swap close. With class 3 open in every entry of the running list its run and cycle closes are infinite, but once the swap at T is armed the swap close is T, because class 3 is closed in the new list's entry 0, and a 1,500-byte frame (488 ns) at T - 200 ns fails the compare. The swap close also applies before the first swap, while no list runs and every gate is open, as long as ``GATE_ENABLE`` is set. A frame picked in the last cycles before that swap would otherwise start with an infinite close time and run into a gate that the new list closes at T. With ``GATE_ENABLE`` clear the gates stay open across the swap, so the close time stays infinite. While the swap time is being placed the swap close is infinite, which is safe because the swap is at least 2,048 ns away and a placement takes at most 260 cycles including the install pass of 256 entries. Each ``GCL_INDEX`` write to the port meanwhile delays the pass by a cycle, so with such a write in every other cycle the placement takes at most 388 cycles (993 ns).
 
 Start permit
 ============
 
-A frame selected early can wait for the port's other MAC (review case S3) or for the frame ahead of it on its own MAC. The block therefore repeats the test on the sop beat it offers. The selection counts the 7 cycles to the earliest offer in the head frame's guard duration, so a frame picked with its MAC idle and the other MAC quiet passes the permit when it is offered. ``nt_sched_track`` follows the class of every frame handed to a reader until its eop beat, and the permit ``start_ok`` of each channel is the offered class's gate state and the compare of ``ceil((M + 12) * 82 / 256)`` with the close time, M being the length in the sop beat's ``meta``. The MAC starts a frame only while the permit is high.
+A frame selected early can wait for the port's other MAC (review case S3) or for the frame ahead of it on its own MAC. The block therefore repeats the test on the sop beat it offers. The selection counts the 7 cycles to the earliest offer in the head frame's guard duration, so a frame picked with its MAC idle and the other MAC quiet passes the permit when it is offered, and an express frame picked while the preemptable MAC may hold the line passes it at the latest start behind that MAC (section Guard bands). ``nt_sched_track`` follows the class of every frame handed to a reader until its eop beat, and the permit ``start_ok`` of each channel is the offered class's gate state and the compare of ``ceil((M + 12) * 82 / 256)`` with the close time, M being the length in the sop beat's ``meta``. The MAC starts a frame only while the permit is high.
 
 A frame whose sop beat is offered with the permit low and not taken goes back to its queue, with the frame picked behind it if there is one. A frame read ahead behind it is dropped and not returned. A link fault hands back a head frame that has not started in the same way (section Scheduling), and the permit is held low in the cycle of that withdrawal too, the host's included. The failure is registered without the MAC's ready (``withdraw_request``), and in the next cycle the permit of the channel is held low so that the MAC cannot take the beat. A MAC that took the beat in the cycle of the failure has started the frame, and that cancels the request. At the end of that cycle the editor and the R-TAG stage drop the frame's beats and state, the reader empties its frame list and its ring, rolls its allocation back to the oldest ring cell, stops the read side unless it walks a discard, and marks the reads still in flight as stale, so their responses are dropped. A pick made in the cycle of the failure lapses. From the next cycle the reader offers its one or two frames (class, index and length) to the queue, which writes them back into their class heads in a cycle with no pop in flight (section Queues). In that cycle ``nt_sched_track`` removes their entries, which were the newest, so the shaper sees the class busy until the frames are queued again. With the queue idle the return takes effect 2 cycles after the failure, the scheduler picks again in the cycle after, and the next frame's sop beat is valid 7 cycles later, as on an idle line. Both readers of a port can give frames back at once, and the express reader's go first.
 
@@ -503,9 +505,9 @@ Results of ``make test-egress`` and ``make test-egress_4p`` at seed 1, and of th
 
 The enqueue-to-sop figure of 9 is that of a frame whose R-TAG is stripped, one cycle more than the 8 of the table in section Latency.
 
-The bound checkers (``rtl/check/nt_egress_*``) hold the concurrent assertions: per-class enqueue order at every pop that takes effect, a frame handed back being the last popped of its class and popped again first, its descriptor held from its pop to its start, no descriptor handed out or freed twice, no start losing its descriptor, a returned frame never meeting a pop, a frame withdrawn only before its start and never while the reader takes a frame, a discard taken only while every frame of its reader is on the wire, a frame that has not started handed back within 3 cycles of a link fault while its MAC is between frames, a frame read ahead held only behind the head frame, never returned to its queue, replaced rather than joined by a third frame and dropped when the head frame ends, no read counted and no cell released to its count before its frame's start, every stale read answered, the deferred count FIFO never overflowing, every free count slot of a bank given to a waiting FIFO head, a head served within ``NUM_CHANNELS`` free slots, no discard read granted while a head waited, at most two ring cells released a cycle, an enqueue always finds a descriptor, one cell a bank a cycle with every served reader naming it, the most urgent request first, at most one read in flight per reader and bank except in the cycle its response arrives, the distance and words registers equal to the sums they replace, the next frame's ranks shortened by the words the last cell of the frame on the wire lacks, an urgent read of the head frame granted with at least 4 words ahead of the beat in which its editor first needs the cell, the ranks of the head frame counting those same words from the editor's word index in every cycle, a pop taking effect only in the cycle after its read, a frame's last read granted at least 7 cycles and the next frame asked for at least 6 cycles before its eop beat is loaded (section Transmit gap), read counts never past ``copies`` and no read before the clear ends, and the stream rules (a beat held until taken, except a sop beat offered without its permit, which is held or withdrawn whole, sop only outside a frame, ``keep`` full before eop and contiguous on it, no ``err``).
+The bound checkers (``rtl/check/nt_egress_*``) hold the concurrent assertions: per-class enqueue order at every pop that takes effect, a frame handed back being the last popped of its class and popped again first, its descriptor held from its pop to its start, no descriptor handed out or freed twice, no start losing its descriptor, a returned frame never meeting a pop, a frame withdrawn only before its start and never while the reader takes a frame, a discard taken only while every frame of its reader is on the wire, a frame that has not started handed back within 3 cycles of a link fault while its MAC is between frames, a frame read ahead held only behind the head frame, never returned to its queue, replaced rather than joined by a third frame and dropped when the head frame ends, no read counted and no cell released to its count before its frame's start, every stale read answered, the deferred count FIFO never overflowing, every free count slot of a bank given to a waiting FIFO head, a head served within ``NUM_CHANNELS`` free slots, no discard read granted while a head waited, at most two ring cells released a cycle, an enqueue always finds a descriptor, one cell a bank a cycle with every served reader naming it, the most urgent request first, at most one read in flight per reader and bank except in the cycle its response arrives, the distance and words registers equal to the sums they replace, the next frame's ranks shortened by the words the last cell of the frame on the wire lacks, an urgent read of the head frame granted with at least 4 words ahead of the beat in which its editor first needs the cell, the ranks of the head frame counting those same words from the editor's word index in every cycle, a pop taking effect only in the cycle after its read, a frame's last read granted at least 7 cycles and the next frame asked for at least 6 cycles before its eop beat is loaded (section Transmit gap), read counts never past ``copies`` and no read before the clear ends, and the stream rules (a beat held until taken, except a sop beat offered without its permit, which is held or withdrawn whole, sop only outside a frame, ``keep`` full before eop and contiguous on it, no ``err``). ``nt_sched_wait_check``, bound to every network destination, asserts that an express frame loaded while its reader held no frame is never handed back before it starts. It is excused for a link fault, transmit disabled, a write that sets ``GATE_ENABLE``, a release of the port's hold, and a change of the port's preemption state or ``ADD_FRAG_SIZE`` from 3 cycles before the load to the start, which are the exceptions of the interface reference.
 
-The scheduler testbench (``dv/unit/sched``) drives the four-port ``nt_egress`` with a buffer model that answers reads with correct links, MAC models that start a frame only with the permit (express first at frame boundaries, the preemptable MAC held while ``hold_request`` is asserted, no preemption), and a PTP time of 2.56 ns a cycle with the time base's fraction and requested sets and offsets. Its reference schedule is written from the interface reference: it predicts the swap time of every ``CONFIG_CHANGE``, the entry in effect at any time with cycle truncation and extension, the replacement after a time jump and the hold state. In every cycle the gate states of every port and ``hold_request`` are compared with it, and at every frame start the reference must show the class open for the frame's whole duration.
+The scheduler testbench (``dv/unit/sched``) drives the four-port ``nt_egress`` with a buffer model that answers reads with correct links, MAC models that start a frame only with the permit (express first at frame boundaries, the preemptable MAC held while ``hold_request`` is asserted, no preemption, each port's preemption state showing preemption not active and its preemptable frames sent whole), and a PTP time of 2.56 ns a cycle with the time base's fraction and requested sets and offsets. Its reference schedule is written from the interface reference: it predicts the swap time of every ``CONFIG_CHANGE``, the entry in effect at any time with cycle truncation and extension, the replacement after a time jump and the hold state. In every cycle the gate states of every port and ``hold_request`` are compared with it, and at every frame start the reference must show the class open for the frame's whole duration.
 
 .. list-table::
    :header-rows: 1
@@ -516,6 +518,8 @@ The scheduler testbench (``dv/unit/sched``) drives the four-port ``nt_egress`` w
      - a queued class opens, the permit is seen exactly 7 cycles later
    * - window
      - a 300 ns window of classes 5 and 2 in a cycle of 1,300 ns with the line idle at every opening: an 852-byte class 5 frame starts 7 cycles after the opening, an 891-byte one is never picked and never offered without its permit in three openings, and a 60-byte class 2 frame queued behind it starts 7 cycles after each opening
+   * - preempt wait
+     - the window's list on port 3 with classes 6 and 5, the port's state showing the preemptable MAC sending frames that can be cut at ``ADD_FRAG_SIZE`` 0, and the express MAC starting a frame 18 cycles after its sop is offered with the permit: an 852-byte class 6 frame is not picked in two openings and never offered without its permit, and a 696-byte class 5 frame behind it starts 26 cycles after the first opening; with the preemptable MAC idle the 852-byte frame starts 7 cycles after the opening; then one class 6 frame of 696 to 708 bytes at each opening is sent 26 cycles after it exactly when ``S(L) + P`` fits the time left in the cycle after the opening, and is held otherwise
    * - gates
      - four entries with hold and release, 600 random frames, every frame sent
    * - swap mid-frame

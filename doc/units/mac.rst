@@ -231,6 +231,8 @@ Both transmit MACs keep their slot generator and pipeline. The preemptable MAC h
 
 ``nt_mm_tx`` holds the preemptable MAC entirely (``hold``) while the express MAC is busy or has a frame waiting, and holds only its frames and continuations (``frame_hold``) while ``hold_request`` is active. The express MAC is held while the preemptable MAC is busy, which no longer includes a suspended frame. The line multiplexer is the one of the frame-boundary merge, selected by the preemptable MAC's ``on_line``. Express frames therefore take no more cycles than before: a waiting express frame on an idle line starts its preamble slot in the cycle its ``sop`` beat is offered, and its start character is on the line 4 cycles later.
 
+The port registers the state of the preemptable MAC for the egress scheduler (``preempt_state``, microarchitecture, Port preemption state): preemption active, ``ADD_FRAG_SIZE``, the generator in ``GEN_DATA`` or ``GEN_PAD`` or a verify or respond mPacket queued (``sending``), the hold in effect, and whether the frame being sent started while preemption was not active (``whole``), which the port latches from ``merge_frame`` when the preemptable MAC starts a frame. ``make test-mac_mm`` checks every delay of its sweep (section Preemption delay) against the longest wait that the scheduler's guard band allows for a frame that can be cut (interface reference, Egress scheduler, Guard bands). That wait is one cycle longer than the worst delay measured, for a preemptable frame that starts in lane 4 and ends where the deficit rounds the gap up.
+
 Preemption delay
 ----------------
 

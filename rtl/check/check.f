@@ -50,6 +50,7 @@ rtl/check/nt_egress_bind.sv
 rtl/check/nt_sched_check.sv
 rtl/check/nt_gate_check.sv
 rtl/check/nt_sched_pick_check.sv
+rtl/check/nt_sched_wait_check.sv
 rtl/check/nt_sched_bind.sv
 rtl/check/nt_mac_rx_check.sv
 rtl/check/nt_mac_tx_check.sv

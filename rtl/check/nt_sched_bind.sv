@@ -27,6 +27,24 @@ module nt_sched_bind;
       .take_entry    (take_entry)
   );
 
+  bind nt_egress_dest nt_sched_wait_check #(
+      .ENABLE(DEST != nt_pkg::HOST_PORT)
+  ) wait_check (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .tx_enable     (tx_enable),
+      .link_fault    (link_fault),
+      .preempt_active(preempt_state.active),
+      .add_frag_size (preempt_state.add_frag_size),
+      .gate_hold     (gate.hold),
+      .gate_enable   (gate.admin.enable),
+      .load          (express.load),
+      .load_discard  (express.discard),
+      .held          (express.held),
+      .start_valid   (express.start_valid),
+      .return_valid  (express.return_valid)
+  );
+
   bind nt_sched nt_sched_pick_check pick_check (
       .clk           (clk),
       .rst_n         (rst_n),

@@ -21,6 +21,7 @@ module nt_egress
            nt_credit_if.source                    credit,
            nt_stream_bus_if.source                tx,
     input  port_mask_t                            link_fault,
+    input  nt_mm_pkg::preempt_state_t [MAX_PORTS-1:0] preempt_state,
            nt_reg_bus_if.device                   sched_bus,
            nt_reg_bus_if.device                   edit_bus,
     output logic                   [MAX_PORTS-1:0] hold_request,
@@ -187,9 +188,13 @@ module nt_egress
           .INDEX_W(GCL_INDEX_W)
       ) gate ();
 
+      nt_mm_pkg::preempt_state_t dest_preempt;
+
       if (q == HOST_PORT) begin : g_host
         assign admin_clearing[q] = 1'b0;
+        assign dest_preempt = '0;
       end else begin : g_port
+        assign dest_preempt = preempt_state[q];
         assign gate.admin = gate_admin[q];
         assign gate.cbs = cbs_cfg[q];
         assign gate.config_change = config_change[q];
@@ -221,6 +226,7 @@ module nt_egress
           .tx_enable          (cfg.port[q].tx_enable),
           .preemptable_classes(cfg.port[q].preemptable_classes),
           .link_fault         (link_fault[q]),
+          .preempt_state      (dest_preempt),
           .time_in            (time_in),
           .enq                (enq),
           .desc_avail         (desc_avail[q]),
@@ -233,7 +239,7 @@ module nt_egress
     end else begin : g_absent
       logic unused_link_fault;
 
-      assign unused_link_fault = link_fault[q];
+      assign unused_link_fault = ^{link_fault[q], preempt_state[q]};
       assign desc_avail[q] = 1'b0;
       assign drop_link[q] = 1'b0;
       assign tx_overrun[q] = 1'b0;

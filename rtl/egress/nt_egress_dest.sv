@@ -1,5 +1,6 @@
 module nt_egress_dest
   import nt_pkg::*;
+  import nt_mm_pkg::*;
   import nt_sched_pkg::*;
 #(
     parameter int DEST = 0,
@@ -12,6 +13,7 @@ module nt_egress_dest
     input  logic                                       tx_enable,
     input  logic                     [NUM_CLASSES-1:0] preemptable_classes,
     input  logic                                       link_fault,
+    input  preempt_state_t                             preempt_state,
            nt_time_if.sink                             time_in,
            nt_enq_if.sink                              enq,
     output logic                                       desc_avail,
@@ -41,6 +43,7 @@ module nt_egress_dest
   logic    [       DUR_W-1:0]                   head_duration     [NUM_CLASSES];
   logic    [ NUM_CLASSES-1:0]                   class_eligible;
   logic                                         discarding;
+  logic                                         preemptable_picked;
 
   // scheduler handoff
   logic    [             1:0]                   sched_load;
@@ -159,7 +162,7 @@ module nt_egress_dest
                                head_duration[6], head_duration[7]};
     assign class_eligible = '1;
     assign tx_overrun = 1'b0;
-    assign unused_queued = ^class_queued;
+    assign unused_queued = ^{class_queued, preempt_state, preemptable_picked};
   end else begin : g_gates
     logic       [            1:0]      beat_valid;
     tclass_t    [            1:0]      beat_class;
@@ -228,10 +231,46 @@ module nt_egress_dest
         .credit    (class_credit)
     );
 
+    // An express frame can wait at its MAC for the preemptable MAC. While that MAC may hold the
+    // line, an express class must also fit its close less the wait. The close less the wait is
+    // formed from the close of the cycle before, less that cycle's step, so no add sits in front of
+    // the compare. It is late only where the close moves, which for a gate that opens only delays
+    // the pick.
+    logic                         hold_in_effect;
+    logic                         preemptable_pending;
+    logic                         preemptable_may_hold;
+    logic       [      DUR_W-1:0] wait_next;
+    time_left_t [NUM_CLASSES-1:0] wait_close;
+
+    assign hold_in_effect = preempt_state.hold && gate.hold;
+    assign preemptable_pending = preemptable_picked || preemptable.held != '0;
+    assign preemptable_may_hold = preempt_state.sending || (preemptable_pending && !hold_in_effect);
+    assign wait_next = (preempt_state.whole || !preempt_state.active) ? WHOLE_WAIT_NS : cut_wait_ns(
+        preempt_state.add_frag_size
+    );
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        wait_close <= {NUM_CLASSES{TIME_NEVER}};
+      end else begin
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          wait_close[c].infinite <= gate_close[c].infinite;
+          wait_close[c].left <= sum_less_step(
+              gate_close[c].left, -signed'(TIME_W'(wait_next)), time_in.step_ns
+          );
+        end
+      end
+    end
+
     for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
+      logic express_wait;
+
+      assign express_wait = preemptable_may_hold && !preemptable_classes[c];
       assign class_eligible[c] = link_fault || (gate.open[c] && credit_ok[c] && fits(
           head_duration[c], gate_close[c]
-      ));
+      ) && (!express_wait || fits(
+          head_duration[c], wait_close[c]
+      )));
       assign gate.credit[c] = 32'(class_credit[c] >>> CREDIT_FRAC);
     end
 
@@ -282,7 +321,8 @@ module nt_egress_dest
       .load_desc          (sched_desc),
       .load_class         (sched_class),
       .load_discard       (sched_discard),
-      .drop_link          (drop_link)
+      .drop_link          (drop_link),
+      .preemptable_picked (preemptable_picked)
   );
 
 endmodule

@@ -26,7 +26,8 @@ module nt_sched
     output desc_t                     load_desc,
     output tclass_t                   load_class,
     output logic                      load_discard,
-    output logic                      drop_link
+    output logic                      drop_link,
+    output logic                      preemptable_picked
 );
 
   localparam int EXPRESS = 0;
@@ -94,6 +95,7 @@ module nt_sched
   end
 
   assign load = committed;
+  assign preemptable_picked = picked[PREEMPTABLE];
   assign load_desc = pop_desc;
   assign drop_link = pop_commit && load_discard;
 

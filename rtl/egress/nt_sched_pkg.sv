@@ -27,6 +27,37 @@ package nt_sched_pkg;
   // a pick reaches its MAC's start permit 7 cycles (17.92 ns) later at the earliest
   localparam int SELECT_LEAD_NS = 18;
 
+  // Wait of an express frame from its offer to its start behind the preemptable MAC. A frame
+  // that starts in the cycle before the offer is cut after its smallest fragment, or sent whole
+  // when less than a last fragment (60 bytes) would follow, and the longest frame that is never
+  // cut has a tag pushed and an R-TAG inserted. Its last slot is followed by up to 2 cycles of gap
+  // and alignment and the start cycle, counted at the lead's 18/7 ns a cycle.
+  localparam int SELECT_LEAD_CYCLES = 7;
+  localparam int WAIT_TAIL_CYCLES = 2;
+  localparam int FRAGMENT_UNIT_BYTES = 64;
+  localparam int UNCUT_REST_BYTES = 59;
+  localparam int WHOLE_FRAME_BYTES = MAX_FRAME_LIMIT - FCS_BYTES + int'(SELECT_EXTRA_BYTES)
+      - int'(START_EXTRA_BYTES);
+
+  function automatic int wait_ns(input int frame_bytes);
+    int cycles;
+    cycles = (frame_bytes + WORD_BYTES - 1) / WORD_BYTES + WAIT_TAIL_CYCLES;
+    return (cycles * SELECT_LEAD_NS + SELECT_LEAD_CYCLES - 1) / SELECT_LEAD_CYCLES;
+  endfunction
+
+  localparam logic [DUR_W-1:0] WHOLE_WAIT_NS = DUR_W'(wait_ns(WHOLE_FRAME_BYTES));
+
+  function automatic logic [DUR_W-1:0] cut_wait_ns(input logic [1:0] add_frag_size);
+    logic [DUR_W-1:0] result;
+    result = '0;
+    for (int size = 0; size < 4; size++) begin
+      if (add_frag_size == 2'(size)) begin
+        result = DUR_W'(wait_ns(FRAGMENT_UNIT_BYTES * (1 + size) + UNCUT_REST_BYTES));
+      end
+    end
+    return result;
+  endfunction
+
   // credit charged at eop on top of the beats: FCS, preamble and the 12-byte gap
   localparam int EOP_CHARGE_BITS = 192;
 

@@ -29,6 +29,7 @@ module nt_port
     output ptp_time_t                  tx_ts,
     output logic                       link_fault,
     input  logic                       hold_request,
+    output preempt_state_t             preempt_state,
            nt_reg_bus_if.device        mm_bus,
     output logic                       mm_verify_changed,
     output port_cnt_ev_t               cnt_ev
@@ -83,6 +84,7 @@ module nt_port
   logic                  preempt_waiting;
   logic                  preempt_suspended;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                  preempt_whole;
 
   // streams after the transparent clock
   nt_stream_if           express_stream ();
@@ -357,6 +359,29 @@ module nt_port
       .gmii_txc             (gmii_txc),
       .cnt_ev               (merge_cnt_ev)
   );
+
+  // preemptable transmit state for the egress guard band
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      preempt_whole <= 1'b0;
+    end else if (preempt_mac_start) begin
+      preempt_whole <= !merge_frame;
+    end else if (preempt_control_begin) begin
+      preempt_whole <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      preempt_state <= '0;
+    end else begin
+      preempt_state.active <= preempt_active;
+      preempt_state.add_frag_size <= add_frag_size;
+      preempt_state.sending <= preempt_busy || control_request;
+      preempt_state.whole <= preempt_busy && preempt_whole;
+      preempt_state.hold <= hold_active;
+    end
+  end
 
   // Frames of the two MACs never overlap on the line, so their timestamps and counter events
   // never meet in one cycle.

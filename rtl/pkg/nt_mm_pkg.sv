@@ -147,4 +147,13 @@ package nt_mm_pkg;
 
   localparam logic [31:0] CONTROL_MCRC = control_mcrc();
 
+  // preemptable transmit state a port gives its egress scheduler, registered at the port
+  typedef struct packed {
+    logic       active;
+    logic [1:0] add_frag_size;
+    logic       sending;
+    logic       whole;
+    logic       hold;
+  } preempt_state_t;
+
 endpackage

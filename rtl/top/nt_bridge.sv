@@ -130,6 +130,7 @@ module nt_bridge
   family_ev_t [FAMILY_NUM-1:0] family_ev;
   family_ev_t recovery_individual_ev;
   logic [MAX_PORTS-1:0] hold_request;
+  nt_mm_pkg::preempt_state_t [MAX_PORTS-1:0] preempt_state;
 
   assign init_done = buffer_clear_done && classify_clear_done && egress_clear_done
       && stats_clear_done;
@@ -345,6 +346,7 @@ module nt_bridge
         .tx_ts      (txts.ts[p]),
         .link_fault (link_fault[p]),
         .hold_request(hold_request[p]),
+        .preempt_state(preempt_state[p]),
         .mm_bus     (port_mm_bus.device),
         .mm_verify_changed(mm_verify_changed[p]),
         .cnt_ev     (mac_cnt_ev[p])
@@ -363,6 +365,7 @@ module nt_bridge
     assign mm_rd_err[p] = 1'b0;
     assign mm_rd_data[p] = '0;
     assign mm_verify_changed[p] = 1'b0;
+    assign preempt_state[p] = '0;
 
     logic unused_hold;
     assign unused_hold = hold_request[p];
@@ -484,6 +487,7 @@ module nt_bridge
       .credit    (credit.source),
       .tx        (tx_bus.source),
       .link_fault(link_fault),
+      .preempt_state(preempt_state),
       .sched_bus (sched_bus.device),
       .edit_bus  (edit_bus.device),
       .hold_request(hold_request),

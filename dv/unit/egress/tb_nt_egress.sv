@@ -80,6 +80,10 @@ module tb_nt_egress;
   assign edit_bus.rd_valid = 1'b0;
   assign edit_bus.rd_addr = '0;
   logic [MAX_PORTS-1:0] hold_request;
+  // no gate list runs here, so the ports' preemption state changes no pick
+  nt_mm_pkg::preempt_state_t [MAX_PORTS-1:0] preempt_state;
+
+  assign preempt_state = '0;
   logic [nt_regs_pkg::IRQ_W-1:nt_regs_pkg::IRQ_UNIT_FIRST] irq_event;
 
   nt_egress #(
@@ -100,6 +104,7 @@ module tb_nt_egress;
       .credit    (credit.source),
       .tx        (tx.source),
       .link_fault(link_fault),
+      .preempt_state(preempt_state),
       .sched_bus (sched_bus.device),
       .edit_bus  (edit_bus.device),
       .hold_request(hold_request),

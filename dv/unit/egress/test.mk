@@ -1,7 +1,7 @@
 # the full-load, pop and strip scenarios run for several minutes on a loaded machine
 EGRESS_CHECKS = $(addprefix $(RTL_DIR)/check/nt_egress_,check.sv queue_check.sv read_check.sv \
   count_check.sv reader_check.sv return_check.sv defer_check.sv defer_arb_check.sv bind.sv) $(addprefix $(RTL_DIR)/check/nt_,sched_check.sv \
-  gate_check.sv sched_pick_check.sv sched_bind.sv)
+  gate_check.sv sched_pick_check.sv sched_wait_check.sv sched_bind.sv)
 
 egress_TOP = tb_nt_egress
 egress_FILES = -f $(RTL_DIR)/pkg/pkg.f -f $(RTL_DIR)/if/if.f -f $(RTL_DIR)/common/common.f \

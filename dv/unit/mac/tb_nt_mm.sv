@@ -126,9 +126,10 @@ module tb_nt_mm;
   nt_reg_bus_if mm_bus[NUM_PORTS] ();
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    logic       ts_valid;
-    logic [7:0] ts_tag;
-    ptp_time_t  ts;
+    logic                            ts_valid;
+    logic                      [7:0] ts_tag;
+    ptp_time_t                       ts;
+    nt_mm_pkg::preempt_state_t       preempt_state;
 
     nt_port #(
         .PORT_INDEX(p)
@@ -151,6 +152,7 @@ module tb_nt_mm;
         .tx_ts            (ts),
         .link_fault       (link_fault[p]),
         .hold_request     (hold[p]),
+        .preempt_state    (preempt_state),
         .mm_bus           (mm_bus[p].device),
         .mm_verify_changed(verify_irq[p]),
         .cnt_ev           (cnt_ev[p])
@@ -1026,6 +1028,11 @@ module tb_nt_mm;
   endtask
 
   // express frame against a preemptable frame at every offset
+  // longest wait of an express frame behind a frame that can be cut, from the egress guard band
+  function automatic int guard_wait_cycles(input int add_frag_size);
+    return 8 * add_frag_size + 18;
+  endfunction
+
   task automatic test_delay_sweep(input int add_frag_size);
     int     lengths[4];
     int     worst;
@@ -1078,6 +1085,10 @@ module tb_nt_mm;
             fail($sformatf("sweep: express at the minimum fragment, fragment of %0d bytes",
                            line_packets[0][start_index].data_bytes));
           end
+        end
+        if (delay > guard_wait_cycles(add_frag_size)) begin
+          fail($sformatf("sweep: express delayed %0d cycles behind a %0d-byte frame at offset %0d, over the guard band's %0d",
+                         delay, lengths[l], offset, guard_wait_cycles(add_frag_size)));
         end
         if (add_frag_size == 0 && delay > DELAY_TARGET) begin
           fail($sformatf("sweep: express delayed %0d cycles behind a %0d-byte frame at offset %0d",

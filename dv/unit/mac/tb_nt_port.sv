@@ -84,6 +84,7 @@ module tb_nt_port;
   assign mm_bus.rd_valid = 1'b0;
   assign mm_bus.rd_addr = '0;
   logic mm_verify_changed;
+  nt_mm_pkg::preempt_state_t preempt_state;
 
   nt_port #(
       .PORT_INDEX(0)
@@ -106,6 +107,7 @@ module tb_nt_port;
       .tx_ts      (tx_ts),
       .link_fault (link_fault),
       .hold_request(1'b0),
+      .preempt_state(preempt_state),
       .mm_bus     (mm_bus.device),
       .mm_verify_changed(mm_verify_changed),
       .cnt_ev     (cnt_ev)

@@ -44,6 +44,7 @@ module tb_nt_sched;
   port_cnt_ev_t [MAX_DEST-1:0] cnt_ev;
   logic clear_done;
   logic [MAX_PORTS-1:0] hold_request;
+  nt_mm_pkg::preempt_state_t [MAX_PORTS-1:0] preempt_state;
   logic [nt_regs_pkg::IRQ_W-1:nt_regs_pkg::IRQ_UNIT_FIRST] irq_event;
 
   nt_time_if time_now ();
@@ -66,24 +67,25 @@ module tb_nt_sched;
       .NUM_PORTS(NUM_PORTS),
       .GCL_DEPTH(GCL_DEPTH)
   ) dut (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .init_done   (clear_done),
-      .cfg         (cfg),
-      .time_in     (time_now.sink),
-      .enq         (enq.sink),
-      .desc_avail  (desc_avail),
-      .bank_rd     (bank_rd.client),
-      .free        (cell_free.source),
-      .credit      (credit.source),
-      .tx          (tx.source),
-      .link_fault  (link_fault),
-      .sched_bus   (sched_bus.device),
-      .edit_bus    (edit_bus.device),
-      .hold_request(hold_request),
-      .irq_event   (irq_event),
-      .cnt_ev      (cnt_ev),
-      .clear_done  (clear_done)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .init_done    (clear_done),
+      .cfg          (cfg),
+      .time_in      (time_now.sink),
+      .enq          (enq.sink),
+      .desc_avail   (desc_avail),
+      .bank_rd      (bank_rd.client),
+      .free         (cell_free.source),
+      .credit       (credit.source),
+      .tx           (tx.source),
+      .link_fault   (link_fault),
+      .preempt_state(preempt_state),
+      .sched_bus    (sched_bus.device),
+      .edit_bus     (edit_bus.device),
+      .hold_request (hold_request),
+      .irq_event    (irq_event),
+      .cnt_ev       (cnt_ev),
+      .clear_done   (clear_done)
   );
 
   // close times of every port's gate list, for the report of frames left
@@ -363,7 +365,22 @@ module tb_nt_sched;
     end
   end
 
-  // MAC model: express first at frame boundaries, no preemption, preemptable held on request
+  // MAC model: express first at frame boundaries, no preemption, preemptable held on request.
+  // The port's preemption state follows the model, or is set by a scenario, which can also make
+  // an express sop wait a number of cycles as though for the cut of a preemptable frame.
+  nt_mm_pkg::preempt_state_t [MAX_PORTS-1:0] model_preempt;
+  nt_mm_pkg::preempt_state_t [MAX_PORTS-1:0] forced_preempt;
+  bit preempt_forced[NUM_PORTS];
+  int express_wait[NUM_PORTS];
+  int express_waited[NUM_PORTS];
+
+  for (genvar p = 0; p < MAX_PORTS; p++) begin : g_preempt_state
+    if (p < NUM_PORTS) begin : g_port
+      assign preempt_state[p] = preempt_forced[p] ? forced_preempt[p] : model_preempt[p];
+    end else begin : g_absent
+      assign preempt_state[p] = '0;
+    end
+  end
 
   int active_channel[NUM_PORTS];
   int gap[NUM_PORTS];
@@ -419,9 +436,11 @@ module tb_nt_sched;
   always @(posedge clk) begin
     if (!rst_n) begin
       mac_ready <= '0;
+      model_preempt <= '0;
       for (int p = 0; p < NUM_PORTS; p++) begin
         active_channel[p] = -1;
         gap[p] = 0;
+        express_waited[p] = 0;
       end
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
@@ -458,9 +477,17 @@ module tb_nt_sched;
           gap[p]--;
         end else begin
           if (tx.valid[e] && tx.sop[e] && tx.start_ok[e]) begin
-            r = e;
+            if (express_waited[p] >= express_wait[p]) begin
+              r = e;
+              express_waited[p] = 0;
+            end else begin
+              express_waited[p]++;
+            end
           end else if (tx.valid[e+1] && tx.sop[e+1] && tx.start_ok[e+1] && !hold_request[p]) begin
             r = e + 1;
+          end
+          if (!(tx.valid[e] && tx.sop[e] && tx.start_ok[e])) begin
+            express_waited[p] = 0;
           end
           if (r >= 0) begin
             check_start(p, r);
@@ -470,6 +497,8 @@ module tb_nt_sched;
             mac_ready[r] <= 1'b1;
           end
         end
+        model_preempt[p].sending <= active_channel[p] == e + 1;
+        model_preempt[p].whole   <= active_channel[p] == e + 1;
       end
     end
   end
@@ -976,6 +1005,137 @@ module tb_nt_sched;
     cfg.port[1].preemptable_classes = 8'h0F;
   endtask
 
+  // An express frame that waits at its MAC for the cut of a preemptable frame, 18 cycles at
+  // ADD_FRAG_SIZE 0, in a 300 ns window of classes 6 and 5. While the port shows its preemptable
+  // MAC sending, the class 6 frame sized for the window by S(L) alone is not picked there, so it
+  // is never offered without its permit, and the class 5 frame sized for the window with the wait
+  // starts after it. Once the preemptable MAC is idle the long frame starts 7 cycles after the
+  // opening.
+  localparam int PREEMPT_WAIT_CYCLES = 18;
+  localparam int PREEMPT_WAIT_NS = 47;
+  localparam int WAIT_FITS = 696;
+
+  function automatic int unsigned select_duration(int unsigned length);
+    return ((length + 22) * 82 + 255) / 256 + 18;
+  endfunction
+
+  task automatic scenario_preempt_wait();
+    list_c l = new_list(tau + 10_000, WINDOW_CYCLE_NS);
+    longint open_time;
+    longint open_cycle;
+    int unsigned refusals;
+    longint wait_offset;
+    frame_c long_frame;
+    frame_c wait_frame;
+    forced_preempt[3] = '{
+        active: 1'b1,
+        add_frag_size: 2'd0,
+        sending: 1'b1,
+        whole: 1'b0,
+        hold: 1'b0
+    };
+    preempt_forced[3] = 1'b1;
+    express_wait[3] = PREEMPT_WAIT_CYCLES;
+    add_entry(l, 'h60, OP_SET, WINDOW_NS);
+    add_entry(l, 'h00, OP_SET, WINDOW_CYCLE_NS - WINDOW_NS);
+    install(3, l);
+    open_time = installs[3][$].start + WINDOW_CYCLE_NS;
+    wait_until(open_time - 500);
+    refusals = permit_refusals;
+    enqueue(3, 6, WINDOW_FITS);
+    long_frame = frames[next_id];
+    enqueue(3, 5, WAIT_FITS);
+    wait_frame = frames[next_id];
+
+    // the preemptable MAC holds the line at two openings
+    wait_until(open_time);
+    open_cycle = cycle;
+    wait_until(open_time + WINDOW_NS + 100);
+    wait_offset = wait_frame.start_cycle - open_cycle;
+    if (frames.exists(wait_frame.id)) begin
+      fail($sformatf("preempt wait: %0d-byte frame not sent in its window", WAIT_FITS));
+    end else if (wait_offset != OPEN_TO_START + 1 + PREEMPT_WAIT_CYCLES) begin
+      fail($sformatf("preempt wait: %0d-byte frame started %0d cycles after the opening, expected %0d",
+                     WAIT_FITS, wait_offset, OPEN_TO_START + 1 + PREEMPT_WAIT_CYCLES));
+    end
+    open_time += WINDOW_CYCLE_NS;
+    wait_until(open_time + WINDOW_NS + 100);
+    if (!frames.exists(long_frame.id)) begin
+      fail($sformatf("preempt wait: %0d-byte frame sent while the preemptable MAC held the line",
+                     WINDOW_FITS));
+    end
+    if (permit_refusals != refusals) begin
+      fail($sformatf("preempt wait: %0d cycles of a sop offered without its permit",
+                     permit_refusals - refusals));
+    end
+
+    // the preemptable MAC idle
+    forced_preempt[3].sending = 1'b0;
+    express_wait[3] = 0;
+    open_time += WINDOW_CYCLE_NS;
+    wait_until(open_time);
+    open_cycle = cycle;
+    wait_cycles(200);
+    if (frames.exists(long_frame.id) || long_frame.start_cycle - open_cycle != OPEN_TO_START) begin
+      fail($sformatf("preempt wait: %0d-byte frame not started %0d cycles after the opening",
+                     WINDOW_FITS, OPEN_TO_START));
+    end
+    $display("preempt wait: %0d bytes started %0d cycles after the opening behind a cut, %0d bytes held, %0d permit refusals",
+             WAIT_FITS, wait_offset, WINDOW_FITS, permit_refusals - refusals);
+
+    // lengths across the boundary: picked in the cycle after the opening exactly when
+    // S(L) + P <= G - t there, and otherwise not in the window
+    forced_preempt[3].sending = 1'b1;
+    express_wait[3] = PREEMPT_WAIT_CYCLES;
+    for (int length = WAIT_FITS; length <= WAIT_FITS + 12; length += 2) begin
+      frame_c boundary_frame;
+      longint pick_time;
+      bit fits_wait;
+      open_time += WINDOW_CYCLE_NS;
+      wait_until(open_time - 500);
+      enqueue(3, 6, length);
+      boundary_frame = frames[next_id];
+      wait_until(open_time);
+      open_cycle = cycle;
+      wait_cycles(1);
+      pick_time = tau;
+      fits_wait = longint'(select_duration(length)) + PREEMPT_WAIT_NS
+          <= open_time + WINDOW_NS - pick_time;
+      wait_until(open_time + WINDOW_NS + 100);
+      if (fits_wait && (frames.exists(boundary_frame.id) || boundary_frame.start_cycle - open_cycle
+          != OPEN_TO_START + 1 + PREEMPT_WAIT_CYCLES)) begin
+        fail($sformatf("preempt wait: %0d-byte frame fits %0d ns after the opening but did not start %0d cycles after it",
+                       length, pick_time - open_time, OPEN_TO_START + 1 + PREEMPT_WAIT_CYCLES));
+      end
+      if (!fits_wait && !frames.exists(boundary_frame.id)) begin
+        fail($sformatf("preempt wait: %0d-byte frame does not fit %0d ns after the opening but was sent",
+                       length, pick_time - open_time));
+      end
+      if (frames.exists(boundary_frame.id)) begin
+        forced_preempt[3].sending = 1'b0;
+        express_wait[3] = 0;
+        open_time += WINDOW_CYCLE_NS;
+        wait_until(open_time + WINDOW_NS + 100);
+        if (frames.exists(boundary_frame.id)) fail("preempt wait: frame not sent on an idle line");
+        forced_preempt[3].sending = 1'b1;
+        express_wait[3] = PREEMPT_WAIT_CYCLES;
+      end
+    end
+    express_wait[3] = 0;
+    if (permit_refusals != refusals) begin
+      fail($sformatf("preempt wait: %0d cycles of a sop offered without its permit at the boundary",
+                     permit_refusals - refusals));
+    end
+
+    preempt_forced[3] = 1'b0;
+    l = new_list(tau, WINDOW_CYCLE_NS);
+    add_entry(l, 'hFF, OP_SET, WINDOW_CYCLE_NS);
+    install(3, l);
+    wait_until(installs[3][$].start);
+    drain(10_000);
+    if (frames.size() != 0) fail("preempt wait: frames left under an open list");
+  endtask
+
   // S2: offsets of -37 s and +37 s keep the rhythm, then the list starts again on the new time
   task automatic scenario_s2();
     list_c l = new_list(tau + 10_000, 3_000);
@@ -1363,6 +1523,7 @@ module tb_nt_sched;
     scenario_r1(1'b0);
     scenario_s3();
     scenario_window();
+    scenario_preempt_wait();
     scenario_s2();
     scenario_s2_pending();
     scenario_admin_read();
