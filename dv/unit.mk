@@ -23,7 +23,7 @@ UNIT_FLAGS = --binary --assert --x-assign unique --x-initial unique --build-jobs
 unit_run_args = +verilator+seed+$(or $($(1)_SEED),$(TEST_SEED)) +verilator+rand+reset+2
 
 # line, branch and cover point coverage under Verilator, one data file a test; the counters on the
-# egress arbiter tree's node arrays make Verilator report a loop that the design does not have
+# deferred count arbiter's node arrays make Verilator report a loop that the design does not have
 COVERAGE ?= 0
 COVERAGE_FLAGS_ON = --coverage-line --coverage-user -Wno-UNOPTFLAT
 COVERAGE_FLAGS = $(if $(filter 1,$(COVERAGE)),$(COVERAGE_FLAGS_ON))
