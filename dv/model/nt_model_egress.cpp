@@ -46,6 +46,7 @@ void EgressModel::reset() {
     port.lo_credit.fill(0xFFFF);
   }
   history_.clear();
+  for (auto &spans : preemptable_line) spans.clear();
   for (auto &list : verify_seen) list.clear();
   for (auto &list : respond_seen) list.clear();
   hold_.fill(false);
@@ -371,10 +372,53 @@ bool EgressModel::permit(int port, int traffic_class, int length, uint64_t cycle
 }
 
 // the test at the pick covers the lead to the offer, so a frame picked with its MAC idle passes its permit
-bool EgressModel::eligible(int port, int traffic_class, int stored_length, uint64_t cycle) const {
+bool EgressModel::eligible(int port, int traffic_class, int stored_length, uint64_t cycle, bool held) const {
   int64_t close = 0, now = 0;
   if (!close_time(port, traffic_class, cycle, close, now)) return false;
-  return close == INT64_MAX || guard_duration(stored_length, gate::SELECT_BYTES) + gate::PICK_LEAD_NS <= close - now;
+  int64_t duration = guard_duration(stored_length, gate::SELECT_BYTES) + gate::PICK_LEAD_NS;
+  if (close != INT64_MAX && duration > close - now) return false;
+  if (!held || !express_class(port, traffic_class)) return true;
+
+  // the express rule takes the close time of the cycle before the pick, so not the opening cycle
+  if (cycle == 0) return false;
+  int64_t close_before = 0, now_before = 0;
+  if (!close_time(port, traffic_class, cycle - 1, close_before, now_before)) return false;
+  return close_before == INT64_MAX || duration + preemption_wait_ns(port) <= close_before - now;
+}
+
+bool EgressModel::express_class(int port, int traffic_class) const {
+  return !(model_.port_config(port).preempt_classes >> traffic_class & 1);
+}
+
+// waits of the guard band's table: a frame cut after its smallest fragment, or one sent whole
+int EgressModel::preemption_wait_cycles(int port) const {
+  static constexpr std::array<int, 4> CUT_CYCLES = {18, 26, 34, 42};
+  constexpr int WHOLE_CYCLES = 259;
+  bool active = mm[port].enabled() && (mm[port].ctrl & mm::VERIFY_DISABLE);
+  return active ? CUT_CYCLES[static_cast<size_t>(mm[port].add_frag_size())] : WHOLE_CYCLES;
+}
+
+// the waits at 18/7 ns a cycle, rounded up
+int64_t EgressModel::preemption_wait_ns(int port) const {
+  return (static_cast<int64_t>(preemption_wait_cycles(port)) * 18 + 6) / 7;
+}
+
+// A frame picked on an idle port starts on the line 11 cycles after its pick, so it holds from 10 cycles before
+// its start character. The MAC's last slot is seen 4 or 5 cycles before the terminate, and the MAC still counts
+// as sending in the cycle after it. The line leaves two cycles of doubt either side of both ends.
+LineHold EgressModel::preemptable_hold(int port, uint64_t pick) const {
+  constexpr int64_t FROM_START = 10;
+  constexpr int64_t TO_END = 3;
+  constexpr int64_t DOUBT = 2;
+  int64_t at = static_cast<int64_t>(pick);
+  LineHold hold = LineHold::IDLE;
+  for (const LineSpan &span : preemptable_line[port]) {
+    int64_t first = static_cast<int64_t>(span.start) - FROM_START;
+    int64_t last = static_cast<int64_t>(span.end) - TO_END;
+    if (at >= first + DOUBT && at <= last - DOUBT) return LineHold::HELD;
+    if (at >= first - DOUBT && at <= last + DOUBT) hold = LineHold::EDGE;
+  }
+  return hold;
 }
 
 bool EgressModel::swap_pending(int port, uint64_t cycle) const {

@@ -113,6 +113,16 @@ struct EgressGateSegment {
 // a frame's duration as the guard band counts it, in ns
 int64_t guard_duration(int stored_length, int overhead);
 
+// a frame of a port's preemptable MAC on the line, from the start character of its first mPacket to the
+// terminate of its last, in bench cycles
+struct LineSpan {
+  uint64_t start = 0;
+  uint64_t end = 0;
+};
+
+// whether the preemptable MAC may hold the line at an express pick, as the line shows it
+enum class LineHold { IDLE, HELD, EDGE };
+
 struct MmPort {
   uint32_t ctrl = 0;
   uint32_t verify_time = 10;
@@ -170,8 +180,18 @@ class EgressModel {
   bool close_time(int port, int traffic_class, uint64_t cycle, int64_t &close, int64_t &now) const;
   // the start permit of a frame of `length` bytes as it leaves, offered to its MAC in `cycle`
   bool permit(int port, int traffic_class, int length, uint64_t cycle) const;
-  // a head frame of `stored_length` bytes makes its class eligible at a pick in `cycle`
-  bool eligible(int port, int traffic_class, int stored_length, uint64_t cycle) const;
+  // a head frame of `stored_length` bytes makes its class eligible at a pick in `cycle`; `held` applies the rule of
+  // an express class while the port's preemptable MAC may hold the line
+  bool eligible(int port, int traffic_class, int stored_length, uint64_t cycle, bool held = false) const;
+  bool express_class(int port, int traffic_class) const;
+
+  // The longest wait of an express frame for the preemptable MAC, from its offer to its start, and its P. They
+  // follow the port's present MM_CTRL, which counts preemption active only with VERIFY_DISABLE set, and no link
+  // fault or verification.
+  int preemption_wait_cycles(int port) const;
+  int64_t preemption_wait_ns(int port) const;
+  // from the frames in `preemptable_line`; a hold of the gate list is not taken into account
+  LineHold preemptable_hold(int port, uint64_t pick) const;
 
   // link fault: the frames queued toward the port are discarded at the head of their queues, except the
   // `on_line` frames of each MAC and the one frame each MAC may hold picked, which are returned
@@ -185,6 +205,8 @@ class EgressModel {
   std::array<std::vector<uint64_t>, NUM_NETWORK_PORTS> verify_seen;
   std::array<std::vector<uint64_t>, NUM_NETWORK_PORTS> respond_seen;
   std::array<bool, NUM_NETWORK_PORTS> hold_tracked{};
+  // filled by the test from the mPackets seen on the line
+  std::array<std::vector<LineSpan>, NUM_NETWORK_PORTS> preemptable_line;
   std::vector<std::string> errors;
 
  private:

@@ -1,5 +1,6 @@
 #include <algorithm>
 #include <cstdio>
+#include <cstdlib>
 #include <string>
 #include <vector>
 
@@ -316,18 +317,94 @@ void release_head(Bench &bench, int port, uint64_t id) {
   bench.run(8);
 }
 
+constexpr uint64_t NEVER = ~0ull;
+
+// the cycles of a window in which the head's class can be picked
+struct WindowPicks {
+  uint64_t opening = 0;
+  uint64_t close = 0;
+  // first cycle eligible by either reading of the preemptable MAC's hold, and by both
+  uint64_t first_possible = NEVER;
+  uint64_t first_certain = NEVER;
+  // latest start on the line of a head picked from the first possible cycle to the first certain one
+  uint64_t latest_start = 0;
+  LineHold hold = LineHold::IDLE;
+};
+
 struct GatedTrial {
+  int traffic_class = 0;
   int length = 0;
   uint64_t head = 0;
   uint64_t behind = 0;
+  uint64_t load = 0;
   std::vector<uint64_t> openings;
-  int eligible_at = -1;
+  std::vector<WindowPicks> windows;
 };
 
+// frames of the preemptable MAC as the port's line shows them; a frame still open counts up to now
+std::vector<LineSpan> line_spans(const Bench &bench, int port) {
+  std::vector<LineSpan> spans;
+  bool open = false;
+  uint64_t first = 0;
+  for (const MmFragment &fragment : bench.mm_receivers[port].log) {
+    if (fragment.kind == 'E') continue;
+    if (fragment.kind != 'C' || !open) first = fragment.start_cycle;
+    open = !fragment.final && (fragment.kind == 'S' || fragment.kind == 'C');
+    if (!open) spans.push_back({first, fragment.end_cycle});
+  }
+  if (open) spans.push_back({first, bench.cycle});
+  return spans;
+}
+
+// Every cycle of each window is tested as a pick, with the rule of the preemptable MAC's hold where the line shows
+// it. The line places each end of the hold only to within two cycles either side (EgressModel::preemptable_hold),
+// so in those cycles either rule is accepted, and in no others.
+void decide(Bench &bench, int port, GatedTrial &trial) {
+  bench.egress.preemptable_line[port] = line_spans(bench, port);
+  uint64_t wait = static_cast<uint64_t>(bench.egress.preemption_wait_cycles(port));
+  trial.windows.clear();
+  for (uint64_t opening : trial.openings) {
+    WindowPicks picks;
+    picks.opening = opening;
+    picks.close = next_open(bench, port, trial.traffic_class, opening, false);
+    for (uint64_t cycle = opening; cycle < picks.close && picks.first_certain == NEVER; cycle++) {
+      LineHold hold = bench.egress.preemptable_hold(port, cycle);
+      bool free_rule = bench.egress.eligible(port, trial.traffic_class, trial.length, cycle, false);
+      bool held_rule = bench.egress.eligible(port, trial.traffic_class, trial.length, cycle, true);
+      bool may = hold == LineHold::IDLE ? free_rule : hold == LineHold::HELD ? held_rule : free_rule || held_rule;
+      bool must = hold == LineHold::IDLE ? free_rule : hold == LineHold::HELD ? held_rule : free_rule && held_rule;
+      if (!may) continue;
+      if (picks.first_possible == NEVER) {
+        picks.first_possible = cycle;
+        picks.hold = hold;
+      }
+      picks.latest_start = std::max(picks.latest_start, cycle + OPEN_TO_START + (hold == LineHold::IDLE ? 0 : wait));
+      if (must) picks.first_certain = cycle;
+    }
+    trial.windows.push_back(picks);
+  }
+}
+
+// up to `count` openings of the trial's class from `from`, each run past its window, until the head and the frame
+// behind it have been sent
+void run_openings(Bench &bench, int port, GatedTrial &trial, uint64_t from, int count) {
+  uint64_t at = from;
+  auto sent = [&]() { return bench.delivery(trial.head) && (!trial.behind || bench.delivery(trial.behind)); };
+  for (int k = 0; k < count && !sent(); k++) {
+    at = next_open(bench, port, trial.traffic_class, at, true);
+    trial.openings.push_back(at);
+    uint64_t last = at + (WINDOW_NS + CLOSED_NS / 2) * 100 / 256;
+    while (bench.cycle < last) bench.tick();
+    at++;
+  }
+  decide(bench, port, trial);
+}
+
 // the head frame of `head_class` and, after it, a 60-byte frame of `behind_class` are enqueued while their gates
-// are closed; the model decides at each opening whether the head is eligible
+// are closed
 GatedTrial gated_trial(Bench &bench, int port, int head_class, int behind_class, int length, bool with_behind) {
   GatedTrial trial;
+  trial.traffic_class = head_class;
   trial.length = length;
   uint64_t close = next_open(bench, port, head_class, bench.cycle, false);
   while (bench.cycle < close) bench.tick();
@@ -336,19 +413,31 @@ GatedTrial gated_trial(Bench &bench, int port, int head_class, int behind_class,
     bench.run(static_cast<uint64_t>(line_cycles(length)));
     trial.behind = bench.send(1, line_frame(priority_frame(1, port, 60, behind_class)));
   }
-  uint64_t at = bench.cycle;
-  for (int k = 0; k < OPENINGS; k++) {
-    at = next_open(bench, port, head_class, at, true);
-    trial.openings.push_back(at);
-    if (trial.eligible_at < 0 && bench.egress.eligible(port, head_class, length, at)) trial.eligible_at = k;
-    at++;
-  }
-  uint64_t last = trial.openings.back() + (WINDOW_NS + CLOSED_NS / 2) * 100 / 256;
-  while (bench.cycle < last) bench.tick();
+  run_openings(bench, port, trial, bench.cycle, OPENINGS);
   return trial;
 }
 
-void check_trial(Bench &bench, int port, const GatedTrial &trial, const std::string &title, bool exact_start) {
+std::string relative(uint64_t cycle, uint64_t opening) {
+  if (cycle == NEVER) return "none";
+  int64_t offset = static_cast<int64_t>(cycle) - static_cast<int64_t>(opening);
+  return (offset >= 0 ? "+" : "") + std::to_string(offset);
+}
+
+std::string hold_name(LineHold hold) {
+  return hold == LineHold::IDLE ? "line free" : hold == LineHold::HELD ? "preemptable MAC holds" : "edge of the hold";
+}
+
+std::string window_text(const WindowPicks &picks) {
+  if (picks.first_possible == NEVER) return "eligible at no cycle of the window";
+  return "eligible from cycle " + relative(picks.first_possible, picks.opening) + " (" + hold_name(picks.hold) +
+         (picks.first_certain != picks.first_possible ? ", surely from " + relative(picks.first_certain, picks.opening)
+                                                      : std::string()) +
+         "), start by " + relative(picks.latest_start, picks.opening);
+}
+
+// The head starts in the first window in which it is surely eligible, or in an earlier one in which it may be, and
+// within the wait its pick allows. A head eligible in no window stays queued while the gates run.
+void check_trial(Bench &bench, const GatedTrial &trial, const std::string &title) {
   const Delivery *head = bench.delivery(trial.head);
   const Delivery *behind = trial.behind ? bench.delivery(trial.behind) : nullptr;
   uint64_t first = trial.openings.front();
@@ -356,30 +445,45 @@ void check_trial(Bench &bench, int port, const GatedTrial &trial, const std::str
     bench.error(title + ": the head frame was enqueued at cycle " + std::to_string(head->expected.enqueue_cycle) +
                 ", not before the opening at " + std::to_string(first));
 
-  // the head starts in the first window in which it is eligible, and in none before
-  if (trial.eligible_at >= 0) {
-    uint64_t opening = trial.openings[static_cast<size_t>(trial.eligible_at)];
-    uint64_t window_end = opening + WINDOW_NS * 100 / 256 + 1;
-    bool in_window = head && head->start_cycle >= opening && head->start_cycle <= window_end;
-    bool on_time = head && (!exact_start || head->start_cycle <= opening + OPEN_TO_START);
-    if (!in_window || !on_time)
-      bench.error(title + ": eligible at the opening in cycle " + std::to_string(opening) + ", expected to start " +
-                  (exact_start ? "by cycle " + std::to_string(opening + OPEN_TO_START) : "in that window") +
-                  ", started " +
-                  (head ? "at cycle " + std::to_string(head->start_cycle)
-                        : "in none of " + std::to_string(OPENINGS) + " openings"));
+  int started = -1;
+  int certain = -1;
+  for (size_t k = 0; k < trial.windows.size(); k++) {
+    if (head && head->start_cycle >= trial.windows[k].opening) started = static_cast<int>(k);
+    if (certain < 0 && trial.windows[k].first_certain != NEVER) certain = static_cast<int>(k);
+  }
+  if (head && started < 0) {
+    bench.error(title + ": the head frame started at cycle " + std::to_string(head->start_cycle) +
+                ", before the opening at " + std::to_string(first));
   } else if (head) {
-    bench.error(title + ": the head frame is eligible at none of " + std::to_string(OPENINGS) +
-                " openings but started at cycle " + std::to_string(head->start_cycle));
+    const WindowPicks &picks = trial.windows[static_cast<size_t>(started)];
+    std::string observed = "started at opening " + std::to_string(started) + " " +
+                           relative(head->start_cycle, picks.opening) + " (cycle " +
+                           std::to_string(head->start_cycle) + ")";
+    if (certain >= 0 && certain < started) {
+      const WindowPicks &expected = trial.windows[static_cast<size_t>(certain)];
+      bench.error(title + ": at opening " + std::to_string(certain) + " (cycle " + std::to_string(expected.opening) +
+                  ") " + window_text(expected) + ", but " + observed);
+    } else if (picks.first_possible == NEVER || head->start_cycle < picks.first_possible + OPEN_TO_START ||
+               head->start_cycle > picks.latest_start) {
+      bench.error(title + ": at opening " + std::to_string(started) + " (cycle " + std::to_string(picks.opening) +
+                  ") " + window_text(picks) + ", but " + observed);
+    }
+  } else if (certain >= 0) {
+    const WindowPicks &expected = trial.windows[static_cast<size_t>(certain)];
+    bench.error(title + ": at opening " + std::to_string(certain) + " (cycle " + std::to_string(expected.opening) +
+                ") " + window_text(expected) + ", but started in none of " + std::to_string(trial.openings.size()) +
+                " openings");
   }
 
   // the frame behind follows an eligible head, or starts at the opening when the head is not picked
   if (!trial.behind) return;
-  if (trial.eligible_at == 0) {
+  const WindowPicks &opening = trial.windows.front();
+  if (opening.first_certain != NEVER) {
     if (!behind || (head && behind->start_cycle < head->start_cycle))
       bench.error(title + ": the 60-byte frame " +
                   (behind ? "started ahead of the eligible head frame" : std::string("was not sent")));
-  } else if (!behind || behind->start_cycle < first || behind->start_cycle > first + OPEN_TO_START) {
+  } else if (opening.first_possible == NEVER &&
+             (!behind || behind->start_cycle < first || behind->start_cycle > first + OPEN_TO_START)) {
     bench.error(title + ": the 60-byte frame behind the head starts " +
                 (behind ? "at cycle " + std::to_string(behind->start_cycle) : std::string("in no window")) +
                 ", expected by the opening + " + std::to_string(OPEN_TO_START) + " (" +
@@ -387,7 +491,7 @@ void check_trial(Bench &bench, int port, const GatedTrial &trial, const std::str
   }
 }
 
-void guard_band(Bench &bench, bool one_mac, bool preemptable_load) {
+void guard_band_permit(Bench &bench) {
   start(bench);
   const int port = GATE_PORT;
   const int head_class = 5;
@@ -400,50 +504,21 @@ void guard_band(Bench &bench, bool one_mac, bool preemptable_load) {
   bench.write_vlan(1, ports, static_cast<uint16_t>(ports & ~(1u << port)));
 
   // one MAC: the head's size across the boundary of its window
-  if (one_mac) {
-    install(bench, port, {entry(1u << head_class | 1u << behind_class, WINDOW_NS), entry(0x00, CLOSED_NS)});
-    int eligible = 0, refused = 0;
-    for (int length : {850, 852, 853, 854, 856, 858, 862, 863, 866, 869, 875, 880, 891, 900, 908, 909, 920}) {
-      std::string title = "class 5 head of " + std::to_string(length) + " bytes";
-      GatedTrial trial = gated_trial(bench, port, head_class, behind_class, length, true);
-      printf("%s: %s, %s\n", title.c_str(),
-             trial.eligible_at >= 0 ? ("eligible at opening " + std::to_string(trial.eligible_at)).c_str()
-                                    : "eligible at no opening",
-             guard_figures(bench, port, head_class, length, trial.openings.front()).c_str());
-      check_trial(bench, port, trial, title, true);
-      (trial.eligible_at >= 0 ? eligible : refused)++;
-      if (!bench.delivery(trial.head)) release_head(bench, port, trial.head);
-      bench.settle(DRAIN_LIMIT);
-    }
-    printf("one MAC: %d sizes eligible, %d not\n", eligible, refused);
-    if (!eligible || !refused) bench.error("one MAC: the sizes do not straddle the boundary of the window");
+  install(bench, port, {entry(1u << head_class | 1u << behind_class, WINDOW_NS), entry(0x00, CLOSED_NS)});
+  int eligible = 0, refused = 0;
+  for (int length : {850, 852, 853, 854, 856, 858, 862, 863, 866, 869, 875, 880, 891, 900, 908, 909, 920}) {
+    std::string title = "class 5 head of " + std::to_string(length) + " bytes";
+    GatedTrial trial = gated_trial(bench, port, head_class, behind_class, length, true);
+    bool at_opening = trial.windows.front().first_certain == trial.openings.front();
+    printf("%s: %s, %s\n", title.c_str(), window_text(trial.windows.front()).c_str(),
+           guard_figures(bench, port, head_class, length, trial.openings.front()).c_str());
+    check_trial(bench, trial, title);
+    (at_opening ? eligible : refused)++;
+    if (!bench.delivery(trial.head)) release_head(bench, port, trial.head);
+    bench.settle(DRAIN_LIMIT);
   }
-
-  // preemptable load: class 7 express in its window while class 1 preemptable frames hold the line
-  if (preemptable_load) {
-    const int express_class = 7;
-    const int preemptable_class = 1;
-    bench.write(reg::port(port, reg::PREEMPT_CLASSES), 0x0F);
-    bench.write(reg::mm(port, reg::MM_CTRL), mm::PREEMPT_ENABLE | mm::VERIFY_DISABLE);
-    install(bench, port, {entry(static_cast<uint8_t>(1u << express_class | 0x0F), WINDOW_NS), entry(0x0F, CLOSED_NS)});
-    std::uniform_int_distribution<int> load_length(1000, 1500);
-    std::uniform_int_distribution<int> skew(0, 150);
-    for (int round = 0; round < 4; round++) {
-      std::string title = "class 7 express head of 848 bytes under preemptable load, round " + std::to_string(round);
-      for (int k = 0; k < 7; k++)
-        for (int from : {1, 2})
-          bench.send(from, line_frame(priority_frame(from, port, load_length(bench.random), preemptable_class)));
-      bench.run(static_cast<uint64_t>(skew(bench.random)));
-      GatedTrial trial = gated_trial(bench, port, express_class, 0, 848, false);
-      printf("%s: %s, %s\n", title.c_str(),
-             trial.eligible_at >= 0 ? ("eligible at opening " + std::to_string(trial.eligible_at)).c_str()
-                                    : "eligible at no opening",
-             guard_figures(bench, port, express_class, 848, trial.openings.front()).c_str());
-      check_trial(bench, port, trial, title, false);
-      if (!bench.delivery(trial.head)) release_head(bench, port, trial.head);
-      bench.settle(DRAIN_LIMIT);
-    }
-  }
+  printf("one MAC: %d sizes eligible, %d not\n", eligible, refused);
+  if (!eligible || !refused) bench.error("one MAC: the sizes do not straddle the boundary of the window");
 
   int violations = check_starts(bench, port, first);
   printf("guard band: %zu frames checked against their permit, %d violations\n", bench.deliveries.size() - first,
@@ -452,9 +527,209 @@ void guard_band(Bench &bench, bool one_mac, bool preemptable_load) {
   bench.finish(DRAIN_LIMIT);
 }
 
-void test_guard_band_permit(Bench &bench) { guard_band(bench, true, false); }
+// express head under preemptable load
 
-void test_guard_band_preempt(Bench &bench) { guard_band(bench, false, true); }
+constexpr int EXPRESS_CLASS = 7;
+constexpr int PREEMPTABLE_CLASS = 1;
+constexpr uint8_t PREEMPTABLE_GATES = 0x0F;
+constexpr int LOAD_LENGTH = 1000;
+constexpr int LOAD_OPENINGS = 2;
+constexpr int64_t HELD_PICK_NS = 23;
+
+void set_add_frag_size(Bench &bench, int port, int add_frag_size) {
+  bench.write(reg::mm(port, reg::MM_CTRL), mm::PREEMPT_ENABLE | mm::VERIFY_DISABLE |
+                                               static_cast<uint32_t>(add_frag_size) << mm::ADD_FRAG_SHIFT);
+  bench.run(8);
+}
+
+// an express frame cut into no preemptable frame goes back: every cut must be followed by an express frame
+int returned_express(Bench &bench, int port) {
+  const std::vector<MmFragment> &log = bench.mm_receivers[port].log;
+  int returns = 0;
+  for (size_t k = 0; k + 1 < log.size(); k++) {
+    bool cut = (log[k].kind == 'S' || log[k].kind == 'C') && !log[k].final;
+    if (!cut || log[k + 1].kind == 'E') continue;
+    if (returns++ < 5)
+      bench.error("port " + std::to_string(port) + ": preemptable frame cut at cycle " +
+                  std::to_string(log[k].end_cycle) + " with no express frame after the cut, so an express frame "
+                  "offered there went back");
+  }
+  return returns;
+}
+
+// mPackets of the preemptable frame that started on the line at `start`
+std::vector<MmFragment> load_fragments(const Bench &bench, int port, uint64_t start) {
+  std::vector<MmFragment> fragments;
+  for (const MmFragment &fragment : bench.mm_receivers[port].log) {
+    if (fragment.kind == 'S' && fragment.start_cycle == start) fragments.push_back(fragment);
+    else if (fragment.kind == 'C' && !fragments.empty() && !fragments.back().final) fragments.push_back(fragment);
+  }
+  return fragments;
+}
+
+// cycles from the send of a preemptable frame of LOAD_LENGTH bytes to its start on the idle line
+uint64_t load_latency(Bench &bench, int port) {
+  uint64_t sent = bench.cycle;
+  uint64_t id = bench.send(1, line_frame(priority_frame(1, port, LOAD_LENGTH, PREEMPTABLE_CLASS)));
+  bench.settle(DRAIN_LIMIT);
+  const Delivery *delivery = bench.delivery(id);
+  if (!delivery) bench.fatal("the preemptable calibration frame was not sent");
+  return delivery->start_cycle - sent;
+}
+
+// the express head waits in its closed gate while a preemptable frame is sent so that it starts on the line
+// `offset` cycles before the opening (after it, for a negative offset)
+GatedTrial load_trial(Bench &bench, int port, int length, int offset, uint64_t latency) {
+  GatedTrial trial;
+  trial.traffic_class = EXPRESS_CLASS;
+  trial.length = length;
+  uint64_t close = next_open(bench, port, EXPRESS_CLASS, bench.cycle, false);
+  while (bench.cycle < close) bench.tick();
+  uint64_t opening = next_open(bench, port, EXPRESS_CLASS, close, true);
+  trial.head = bench.send(0, line_frame(priority_frame(0, port, length, EXPRESS_CLASS)));
+  uint64_t send_at = opening - static_cast<uint64_t>(offset) - latency;
+  if (send_at < bench.cycle) bench.fatal("offset " + std::to_string(offset) + " does not fit the closed interval");
+  while (bench.cycle < send_at) bench.tick();
+  trial.load = bench.send(1, line_frame(priority_frame(1, port, LOAD_LENGTH, PREEMPTABLE_CLASS)));
+  run_openings(bench, port, trial, close, LOAD_OPENINGS);
+  return trial;
+}
+
+// the cases each ADD_FRAG_SIZE must make
+struct LoadFigures {
+  int sent_held = 0;
+  int refused_held = 0;
+  int smallest_first = 0;
+  int shortest_last = 0;
+  int waited_for_end = 0;
+  int worst_wait = 0;
+};
+
+void load_sweep(Bench &bench, int port, int add_frag_size, uint64_t latency) {
+  set_add_frag_size(bench, port, add_frag_size);
+  int64_t wait_ns = bench.egress.preemption_wait_ns(port);
+
+  // a head picked under the hold is sent in the window when D(L) + 23 + P <= W, up to `boundary` bytes
+  int boundary = 0;
+  while (guard_duration(boundary + 1, gate::SELECT_BYTES) + HELD_PICK_NS + wait_ns <= static_cast<int64_t>(WINDOW_NS))
+    boundary++;
+  int smallest = min_fragment_bytes(add_frag_size) + MCRC_BYTES;
+  int line = line_cycles(LOAD_LENGTH);
+
+  // A head picked under the hold is offered 8 cycles after the opening at the earliest, and the load's MAC sends
+  // frame bytes 8k to 8k + 7 in cycle k - 3 of the load's line, so its last boundary that leaves 60 bytes is still
+  // ahead of a head whose opening comes `last_cut` cycles after the load's start.
+  int last_cut = (LOAD_LENGTH - MIN_FINAL_FRAGMENT + MCRC_BYTES) / 8 - 12;
+  std::vector<int> offsets = {-30, -12, -10, -8, -6, 60};
+  for (int step : {-3, -2, -1, 0, 1, 2, 3, 8}) offsets.push_back(last_cut + step);
+  offsets.push_back(line - 8);
+  offsets.push_back(line + 4);
+  const std::vector<int> held_offsets = {-8, 60, last_cut};
+  const std::vector<int> refused_offsets = {-30, -10, -6, 60, last_cut, line - 8, line + 4};
+
+  // The cycle after the opening shows 2 to 5 ns past the open instant, so a head at the boundary is always eligible
+  // under the hold, one 16 bytes over never, and one 6 bytes over as the model finds.
+  LoadFigures figures;
+  for (int length : {boundary, boundary + 6, boundary + 16}) {
+    const std::vector<int> &trial_offsets =
+        length == boundary ? offsets : length < boundary + 16 ? held_offsets : refused_offsets;
+    for (int offset : trial_offsets) {
+      std::string title = "ADD_FRAG_SIZE " + std::to_string(add_frag_size) + ", express head of " +
+                          std::to_string(length) + " bytes, load starting " + std::to_string(std::abs(offset)) +
+                          (offset >= 0 ? " cycles before the opening" : " cycles after the opening");
+      GatedTrial trial = load_trial(bench, port, length, offset, latency);
+      const Delivery *head = bench.delivery(trial.head);
+      const Delivery *load = bench.delivery(trial.load);
+      const WindowPicks &picks = trial.windows.front();
+      std::vector<MmFragment> fragments;
+      if (load) fragments = load_fragments(bench, port, load->start_cycle);
+      std::string pieces;
+      for (const MmFragment &fragment : fragments)
+        pieces += (pieces.empty() ? "" : ", ") + std::to_string(fragment.bytes);
+      std::string load_text = load ? "started " + relative(load->start_cycle, picks.opening) : "not sent";
+      std::string head_text = head ? "started " + relative(head->start_cycle, picks.opening) : "not sent";
+      printf("%s: load %s in mPackets of %s bytes; %s; head %s\n", title.c_str(), load_text.c_str(), pieces.c_str(),
+             window_text(picks).c_str(), head_text.c_str());
+      check_trial(bench, trial, title);
+      bool held = picks.first_possible != NEVER && picks.hold == LineHold::HELD;
+      bool in_first = head && (trial.openings.size() == 1 || head->start_cycle < trial.openings[1]);
+      if (held && in_first) {
+        figures.sent_held++;
+        int waited = static_cast<int>(head->start_cycle - picks.first_possible) - OPEN_TO_START;
+        figures.worst_wait = std::max(figures.worst_wait, waited);
+        if (fragments.size() == 1 && load && head->start_cycle > load->end_cycle) figures.waited_for_end++;
+      }
+      if (!in_first && picks.first_possible == NEVER && bench.egress.preemptable_hold(port, picks.opening + 1) ==
+                                                            LineHold::HELD)
+        figures.refused_held++;
+      if (fragments.size() > 1 && static_cast<int>(fragments.front().bytes) == smallest) figures.smallest_first++;
+      if (fragments.size() > 1 && fragments.back().bytes < static_cast<size_t>(MIN_FINAL_FRAGMENT + 8))
+        figures.shortest_last++;
+      if (!head) release_head(bench, port, trial.head);
+      bench.settle(DRAIN_LIMIT);
+    }
+  }
+  printf("ADD_FRAG_SIZE %d: P %lld ns, boundary %d bytes; %d heads sent while the preemptable MAC held the line, "
+         "worst wait %d cycles (table %d); %d refused while it held; %d loads cut at their smallest first fragment, "
+         "%d at their last boundary; %d heads waited for a load too short to cut\n",
+         add_frag_size, static_cast<long long>(wait_ns), boundary, figures.sent_held, figures.worst_wait,
+         bench.egress.preemption_wait_cycles(port), figures.refused_held, figures.smallest_first,
+         figures.shortest_last, figures.waited_for_end);
+  std::string prefix = "ADD_FRAG_SIZE " + std::to_string(add_frag_size) + ": ";
+  if (!figures.sent_held) bench.error(prefix + "no head was sent while the preemptable MAC held the line");
+  if (!figures.refused_held) bench.error(prefix + "no head was refused while the preemptable MAC held the line");
+  if (!figures.smallest_first) bench.error(prefix + "no load was cut at its smallest first fragment");
+  if (!figures.shortest_last) bench.error(prefix + "no load was cut at its last boundary");
+  if (!figures.waited_for_end) bench.error(prefix + "no head waited for a load past its last boundary");
+}
+
+void guard_band_preempt(Bench &bench) {
+  start(bench);
+  const int port = GATE_PORT;
+  bench.strict_priority[port] = false;
+  size_t first = bench.deliveries.size();
+  uint16_t ports = static_cast<uint16_t>((1u << NUM_PORTS) - 1);
+  bench.write_vlan(1, ports, static_cast<uint16_t>(ports & ~(1u << port)));
+  bench.write(reg::port(port, reg::PREEMPT_CLASSES), PREEMPTABLE_GATES);
+  set_add_frag_size(bench, port, 0);
+  install(bench, port,
+          {entry(static_cast<uint8_t>(1u << EXPRESS_CLASS | PREEMPTABLE_GATES), WINDOW_NS),
+           entry(PREEMPTABLE_GATES, CLOSED_NS)});
+
+  // class 7 express in its window while class 1 preemptable frames of 1,000 to 1,500 bytes hold the line
+  std::uniform_int_distribution<int> load_length(1000, 1500);
+  std::uniform_int_distribution<int> skew(0, 150);
+  for (int round = 0; round < 4; round++) {
+    std::string title = "class 7 express head of 848 bytes under preemptable load, round " + std::to_string(round);
+    for (int k = 0; k < 7; k++)
+      for (int from : {1, 2})
+        bench.send(from, line_frame(priority_frame(from, port, load_length(bench.random), PREEMPTABLE_CLASS)));
+    bench.run(static_cast<uint64_t>(skew(bench.random)));
+    GatedTrial trial = gated_trial(bench, port, EXPRESS_CLASS, 0, 848, false);
+    printf("%s: %s, %s\n", title.c_str(), window_text(trial.windows.front()).c_str(),
+           guard_figures(bench, port, EXPRESS_CLASS, 848, trial.openings.front()).c_str());
+    check_trial(bench, trial, title);
+    if (!bench.delivery(trial.head)) release_head(bench, port, trial.head);
+    bench.settle(DRAIN_LIMIT);
+  }
+
+  // heads across the boundary of the wait, the load placed at every part of the express pick's path
+  uint64_t latency = load_latency(bench, port);
+  printf("preemptable frame of %d bytes: %llu cycles from its send to its start on the idle line\n", LOAD_LENGTH,
+         static_cast<unsigned long long>(latency));
+  for (int add_frag_size : {0, 3}) load_sweep(bench, port, add_frag_size, latency);
+
+  int returns = returned_express(bench, port);
+  int violations = check_starts(bench, port, first);
+  printf("guard band: %zu frames checked against their permit, %d violations; %d express frames went back\n",
+         bench.deliveries.size() - first, violations, returns);
+  bench.write(reg::sched(port, reg::GATE_CTRL), 0);
+  bench.finish(DRAIN_LIMIT);
+}
+
+void test_guard_band_permit(Bench &bench) { guard_band_permit(bench); }
+
+void test_guard_band_preempt(Bench &bench) { guard_band_preempt(bench); }
 
 // descriptors of a port
 
