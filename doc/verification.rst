@@ -261,11 +261,11 @@ Every frame leaving a port is matched against the model as before; a preemptable
      - Six ports send twenty 128-byte frames at line rate to one port with its MAC merge sublayer off, and local fault is received on that port for 600 cycles while it sends one of them. Then, in three rounds of random traffic of 60 to 129 bytes from two of the ports, a fault of 3,000 cycles begins with about 60 frames queued. At the fault begin the model discards every queued frame except the frame on the line and the one frame its MAC may hold picked, and frames enqueued during the fault are discarded at once. The frame held may leave after the fault or be discarded. No frame may start between the first remote fault sent and the end of the fault, every frame sent must be one the model expects, and ``DROP_LINK`` and ``TX_FRAMES`` must equal the model's. Traffic to the port stops 400 cycles before each fault ends, so no enqueue meets the end of a fault.
      - Frames at the head of the queues are discarded during a link fault, with at most one frame of the MAC held
    * - ``top_guard_band_permit``
-     - One port runs a list of 1,300 ns whose entry 0 opens classes 5 and 2 for 300 ns. A tagged class 5 frame that leaves tagged is enqueued while the gate is closed, with a 60-byte class 2 frame after it, on an idle line, for 17 lengths from 850 to 920 bytes as stored. At each of three openings the model applies the eligibility rule ``S(L) <= G - t`` of the guard band. The class 5 frame must start by the opening + 11 cycles of the first opening at which it is eligible and at no opening before, and the class 2 frame must start by the first opening + 11 cycles when the class 5 frame is not eligible there, or after it when it is. A frame never eligible is released by clearing ``GATE_ENABLE``. Every frame of the port must start with its permit at its offer.
+     - One port runs a list of 1,300 ns whose entry 0 opens classes 5 and 2 for 300 ns. A tagged class 5 frame that leaves tagged is enqueued while the gate is closed, with a 60-byte class 2 frame after it, on an idle line, for 17 lengths from 850 to 920 bytes as stored. Every cycle of up to three openings is tested as a pick against the eligibility rule ``S(L) <= G - t`` of the guard band, and the openings stop once both frames are sent. The class 5 frame must start by the opening + 11 cycles of the first opening at which it is eligible and at no opening before, and the class 2 frame must start by the first opening + 11 cycles when the class 5 frame is not eligible there, or after it when it is. A frame never eligible is released by clearing ``GATE_ENABLE``. Every frame of the port must start with its permit at its offer.
      - Guard band against the start permit: a frame is sent in its window or not picked there
    * - ``top_guard_band_preempt``
-     - The same port and checks with MAC merge on, classes 0 to 3 preemptable and open in both entries, and 1,000 to 1,500-byte class 1 frames from two ports holding the line without a hold: an 848-byte class 7 express frame in a 300 ns window must start in the window of the first opening at which the model finds it eligible, in four rounds. It fails and is listed as a known failure.
-     - Guard band of an express frame under preemptable load
+     - The same port with MAC merge on and classes 0 to 3 preemptable and open in both entries. First, 1,000 to 1,500-byte class 1 frames from two ports hold the line without a hold while an 848-byte class 7 express frame waits for a 300 ns window, in four rounds. Then, at ``ADD_FRAG_SIZE`` 0 and 3, express heads at the largest length that the rule with the wait ``P`` admits in the window, and 6 and 16 bytes longer, wait in their closed gate while one 1,000-byte preemptable frame starts at offsets from 133 cycles before the opening to 30 after it, so that the express pick meets the preemptable frame just after its start, at its last boundary that leaves a 60-byte fragment, and after its end. The model places the preemptable MAC's hold from the line's mPackets and accepts either rule in the two cycles either side of each end of the hold, and in no other cycle. A head must start in the first window in which it is surely eligible, within the wait its pick allows, and a head eligible in no window must stay queued while the gates run. Every preemptable cut must be followed by an express frame, so that no express frame goes back, and every frame of the port must start with its permit. Each ``ADD_FRAG_SIZE`` must show a head sent and a head refused while the preemptable MAC holds the line, a load cut at its smallest first fragment, one cut at its last boundary and a head that waited for a load too short to cut.
+     - Guard band of an express frame under preemptable load: the longest wait behind the preemptable MAC is part of the express pick
    * - ``top_desc_count``
      - With ``TX_ENABLE`` clear on one port and every threshold at reset, the other ports send it 2,100 frames of 60 to 200 bytes. The buffer model follows the descriptors, so it admits exactly the port's 2,048 and refuses 52, and ``DROP_ADMISSION`` of every ingress port must equal the model's. ``TX_ENABLE`` is then set and exactly 2,048 frames must leave, and a second fill after the drain must give the same figures. The test runs in either build.
      - Admission uses every descriptor of a port
