@@ -28,6 +28,11 @@ export HOLD_SLACK_MARGIN = $(or $(PNR_HOLD_MARGIN_$(PNR_UNIT)),0)
 export PNR_NEIGHBOUR_LATENCY = $(or $(PNR_NEIGHBOUR_LATENCY_$(PNR_UNIT)),0)
 export PNR_PORT_HOLD_MARGIN = $(or $(PNR_PORT_HOLD_MARGIN_$(PNR_UNIT)),0)
 export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))port_hold.tcl
+export PNR_SETUP_MARGIN = $(or $(PNR_SETUP_MARGIN_$(PNR_UNIT)),0)
+export PNR_HOLD_BUFFER_PERCENT = $(or $(PNR_HOLD_BUFFER_PERCENT_$(PNR_UNIT)),0)
+export PNR_TREE_SKEW = $(or $(PNR_TREE_SKEW_$(PNR_UNIT)),0)
+export PRE_CTS_TCL = $(dir $(DESIGN_CONFIG))pre_cts.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))repair.tcl
 # a unit's ports are its buses to the neighbours, thousands of them, so they take every track
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export CORE_ASPECT_RATIO = 1

@@ -69,11 +69,20 @@ PNR_PARAMS_buffer = NUM_PORTS=4 POOL_CELLS=4096
 # A column whose pin edge lies in a supply stripe pair takes 27 um with its channel, and at 40% the core
 # of this version gave 18 columns slots of 23.6 um.
 PNR_UTIL_buffer = 34
-# as for the statistics, whose clock tree over 179 macros had 266 ps of skew
+# as for the statistics
 PNR_HOLD_MARGIN_buffer = 30
-# The buffer's own tree reaches its earliest registers 352 to 382 ps after the edge at the slow corner,
-# and the port delays already count 100 ps of a neighbour's tree, so the value is 352 ps less 100 ps.
-PNR_NEIGHBOUR_LATENCY_buffer = 252
+# Without a bound the tree builder put the registers 401 to 768 ps after the edge at WC, and the hold
+# repair stopped at the flow's limit with inputs 561 ps short.
+PNR_TREE_SKEW_buffer = 100
+# The bounded tree reaches its earliest registers 526 to 539 ps after the edge at WC, and the port
+# delays already count 100 ps of a neighbour's tree, so the value is 526 ps less 100 ps.
+PNR_NEIGHBOUR_LATENCY_buffer = 426
+# as for the statistics
+PNR_SETUP_MARGIN_buffer = 70
+# the ports take about 100,000 hold buffers, over the flow's limit of 20 % of the cells
+PNR_HOLD_BUFFER_PERCENT_buffer = 50
+# outputs repaired once more against a neighbour 100 ps later, as for the stream filters and gates
+PNR_PORT_HOLD_MARGIN_buffer = 100
 
 # The whole egress block at four ports takes a pool of 4,096 cells, as the buffer does, and 512 descriptors
 # a port, the least count at which each queue RAM passes 4,096 bits and so stays in macros as in the
@@ -118,6 +127,15 @@ PNR_PARAMS_egress_queue =
 # at 30% the core of this version gave 14 macro columns slots of 23.4 um, short of the 27 um that a column
 # with its pin edge in a supply stripe pair takes with its channel
 PNR_UTIL_egress_queue = 22
+# Without a bound the tree builder put every register about 800 ps after the edge at WC, 250 to 400 ps
+# behind the macros, and the read row select then reached pop_desc late.
+PNR_TREE_SKEW_egress_queue = 50
+# the unbounded tree's earliest sinks at 407 ps at WC, less 100 ps, as for the buffer
+PNR_NEIGHBOUR_LATENCY_egress_queue = 307
+# The outputs are repaired once more, as for the stream filters and gates, but against a neighbour only
+# 50 ps later, because a repair at 100 ps after the tree left pop_desc and the paths from input to output
+# with no setup slack.
+PNR_PORT_HOLD_MARGIN_egress_queue = 50
 
 PNR_TOP_egress_reader = nt_egress_reader
 PNR_PARAMS_egress_reader = NUM_BANKS=2 START_CELLS=2 PREEMPTABLE=1 KEY_W=8
@@ -144,6 +162,13 @@ PNR_PARAMS_egress_count = CELLS_PER_BANK=32768
 # at 30% the core of this version gave 20 macro columns slots of 24.5 um, short of the 27 um that a column
 # with its pin edge in a supply stripe pair takes with its channel
 PNR_UTIL_egress_count = 24
+# Without a bound the tree builder put every register 885 to 904 ps after the edge at WC, behind the
+# macros, and the hold repair padded the inputs by about that depth.
+PNR_TREE_SKEW_egress_count = 25
+# the unbounded tree's earliest sinks at 481 ps at WC, less 100 ps, as for the buffer
+PNR_NEIGHBOUR_LATENCY_egress_count = 381
+# outputs repaired once more against a neighbour 100 ps later, as for the stream filters and gates
+PNR_PORT_HOLD_MARGIN_egress_count = 100
 
 PNR_TOP_regs = nt_regs
 PNR_PARAMS_regs = NUM_PORTS=4 STREAM_TABLE_SIZE=1024 METER_COUNT=256 FRER_HISTORY=2 GCL_DEPTH=16
@@ -154,6 +179,17 @@ PNR_PARAMS_stats = NUM_PORTS=4 METER_COUNT=256
 # At 30% the core of this version held 17 macro columns of 11 only without their pin edges in the supply
 # stripe pairs, which put a column 27 um after the one before, so the core is larger and takes 15 columns.
 PNR_UTIL_stats = 27
-# Hold is repaired to 30 ps, because the clock tree over 179 macros has 266 ps of skew and the routed
-# wires left a macro's read data 13 ps short of hold at WC after a repair to 0 ps.
+# Hold is repaired to 30 ps, because the routed wires left a macro's read data 13 ps short of hold at WC
+# after a repair to 0 ps.
 PNR_HOLD_MARGIN_stats = 30
+# Without a bound the tree builder put the registers 434 to 757 ps after the edge at WC, the macros near
+# the early end, and the hold repair padded the input events to the late end ahead of the counters.
+PNR_TREE_SKEW_stats = 100
+# the bounded tree's earliest registers about 530 ps after the edge at WC, less 100 ps
+PNR_NEIGHBOUR_LATENCY_stats = 436
+# Setup is repaired to 70 ps, because the routed tree reaches the input registers sooner than its
+# estimate, which took about 50 ps from the paths of the events once routed.
+PNR_SETUP_MARGIN_stats = 70
+# The hold repair after the tree stopped at the flow's limit of 20 % of the cells and left -318 ps. With
+# an own limit the run stops instead of going on with hold unrepaired.
+PNR_HOLD_BUFFER_PERCENT_stats = 40
