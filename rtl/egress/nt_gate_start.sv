@@ -43,7 +43,7 @@ module nt_gate_start
   logic        [     REM_W-1:0] weight;
   logic        [     REM_W-1:0] sec_rem;
   logic        [     REM_W-1:0] ns_rem;
-  logic signed [    TIME_W-1:0] elapsed;
+  logic signed [    TIME_W-1:0] lead_left;
   logic signed [    TIME_W-1:0] ahead;
   logic        [     REM_W-1:0] total;
   logic        [     REM_W-1:0] phase;
@@ -162,11 +162,11 @@ module nt_gate_start
         target_sec <= now.sec + SEC_W'(lead_carry);
         target_sec_up <= {1'b0, now.sec} + (lead_carry ? (SEC_W + 1)'(2) : (SEC_W + 1)'(1));
         target_ns <= lead_carry ? lead_ns_wrapped[NS_W-1:0] : lead_ns[NS_W-1:0];
-        elapsed <= TIME_W'(step);
+        lead_left <= LEAD - TIME_W'(step);
         period <= cycle_time;
       end
       DIFF: begin
-        elapsed <= elapsed + TIME_W'(step);
+        lead_left <= lead_left - TIME_W'(step);
         diff_sec <= SEC_W'(norm_sec);
         diff_ns <= norm_ns;
         future <= norm_sec < 0;
@@ -181,30 +181,31 @@ module nt_gate_start
         ns_rem <= '0;
       end
       SEC_WEIGHT: begin
-        elapsed <= elapsed + TIME_W'(step);
+        lead_left <= lead_left - TIME_W'(step);
         weight <= reduce_step(weight, REM_W'(NS_PER_SEC[bit_index[4:0]]), period);
         bit_index <= (bit_index == '0) ? 6'(SEC_W - 1) : bit_index - 1'b1;
       end
       SEC_BITS: begin
-        elapsed   <= elapsed + TIME_W'(step);
+        lead_left <= lead_left - TIME_W'(step);
         sec_rem   <= reduce_step(sec_rem, diff_sec[bit_index] ? weight : '0, period);
         bit_index <= (bit_index == '0) ? 6'(NS_W - 1) : bit_index - 1'b1;
       end
       NS_BITS: begin
-        elapsed <= elapsed + TIME_W'(step);
+        lead_left <= lead_left - TIME_W'(step);
         ns_rem <= reduce_step(ns_rem, REM_W'(diff_ns[bit_index[4:0]]), period);
         bit_index <= bit_index - 1'b1;
       end
       TOTAL: begin
-        elapsed <= elapsed + TIME_W'(step);
-        total   <= sec_rem + ns_rem;
+        lead_left <= lead_left - TIME_W'(step);
+        total <= sec_rem + ns_rem;
       end
       PHASE: begin
-        elapsed <= elapsed + TIME_W'(step);
-        phase   <= phase_next;
+        lead_left <= lead_left - TIME_W'(step);
+        phase <= phase_next;
       end
       FINISH: begin
-        start_left <= (future ? ahead : TIME_W'(phase)) + LEAD - elapsed - TIME_W'(step);
+        // the lead is kept less the steps so far, and this cycle's step meets only the low bits
+        start_left <= sum_less_step(future ? ahead : TIME_W'(phase), lead_left, step);
       end
       default: ;
     endcase
