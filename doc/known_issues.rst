@@ -12,10 +12,8 @@ Targets not met
 
    * - Target
      - State
-   * - Clock at the slow corner (``make synth``)
-     - The layout estimate of the default build is 2,856 ps against 2,560 ps, missed by 296 ps, on a path of a stream gate's search in the stream filters and gates, and the egress block misses by 124.7 ps on a path from an editor's frame state into another channel's reader (Clock margin at the slow corner, below). Neither is mended in this version.
    * - Layout of every unit (``make pnr``)
-     - ``make pnr`` lays out each unit alone at reduced sizes, and the egress block by its 13 parts, against the port delay budget of README, section Port delays. Every unit and part was laid out once on this version, and 21 of them meet every target. Six route clean and are proved equal but miss setup at WC: the stream filters and gates by 501.8 ps on the response output ``rsp`` (351.6 ps on ``time_in.now``), the egress class queue by 325.0 ps on ``pop_desc``, the egress read counts by 137.1 ps from ``read_valid``, the egress bank read arbiter by 108.0 ps on its combinational path from a request key to a grant, the statistics by 50.6 ps and the ingress by 25.0 ps on inputs padded for hold (``events``, ``rx.data``). The buffer's hold repair stopped at the flow's limit of 55,432 buffers and left hold missed by 561.3 ps at WC and 261.9 ps at BC and setup by 107.9 ps at WC after global routing, and its run was stopped before the router, so it has no routed, DRC or equivalence figure. Each miss had one run on this budget. The units whose inputs are padded have clock trees that place their capture registers late (the stream filters and gates 620 to 1,059 ps, the buffer 401 to 768 ps, the statistics 434 to 757 ps), and the one minimum input delay of 80 ps, the fast corner's value, also serves WC. The whole four-port egress block (``make pnr-egress``) was not laid out on this budget, and its one earlier run stopped in the router with 277 violations (entry Egress block layout). No layout figure of the whole bridge is claimed; ``make synth`` gives the synthesis figure of the default build. ``make formal`` proves the properties listed in the test plan, not the whole design.
+     - ``make pnr`` lays out each unit alone at reduced sizes, and the egress block by its 13 parts, against the port delay budget of README, section Port delays. Of the 26 units and parts, 20 meet every target, and every one routes clean and is proved equal to its RTL. Six miss after their second run on this budget, with these best figures: the stream filters and gates setup by 303.6 ps at WC on ``meter_early_index``, a cycle-8 output that the filter table's read drives through its tile select and the meter takes as a RAM read address in the same cycle, and by up to 172.6 ps on inputs padded for hold; the ingress setup by 25.0 ps at WC on an input padded for hold (``rx.data``); the buffer setup by 5.3 ps at WC and hold by 65.9 ps at BC on an output; the class queue setup by 10.9 ps at WC and hold by 20.9 ps at BC on an output; the statistics hold by 37.3 ps at BC on an output; and the read counts hold by 1.7 ps at BC on an output. The output hold misses at BC come from the port delays against a neighbour latency (entry Port delays of the unit layouts). The whole four-port egress block (``make pnr-egress``) was not laid out on this budget, and its one earlier run stopped in the router with 277 violations (entry Egress block layout). No layout figure of the whole bridge is claimed; ``make synth`` gives the synthesis figure of the default build. ``make formal`` proves the properties listed in the test plan, not the whole design.
 
 Weaknesses
 ==========
@@ -28,19 +26,19 @@ Weaknesses
    * - Output hold repair of the stream filters and gates
      - The stream filters and gates meet hold at BC on their outputs only with a second hold repair of the outputs against a neighbour 100 ps later than the port delays' (12.3 ps of slack at BC in the run of this version, against an output minimum delay of -80 ps), because the hold repair works on estimates of the clock tree and the routed tree comes out faster. Without it the best of four runs missed by 29.0 ps. The margin of 100 ps was chosen from the 53 ps after the tree in a run stopped in the router and the -29.0 ps of an earlier routed run with the same settings, a drop of 82 ps, and no smaller margin was tried. The whole egress block's layout takes the same repair (entry Egress block layout).
    * - Clock margin at the slow corner
-     - ``make synth`` on this version estimates the layout of the default build at 2,856 ps against 2,560 ps (2,269,970 cells, 473,495 registers), so the clock is missed by 296 ps. Synthesis aims at 96% of the period (tools/README.rst), and the slacks here are against the period. The latest path of the whole design runs within a stream gate's search engine, from ``target`` into ``seconds_down`` (``u_classify.u_filter_gate.u_gate``, bank 5), a unit whose RTL did not change since the run before, in which it was not among the latest paths. That run joined equal registers, and this one keeps every equal register of the bridge apart, so that each unit's reset register stays its own (microarchitecture, Reset distribution), which added 16,788 registers. The latest path of the egress block runs from ``in_frame`` of one channel's editor into ``in_flight_link`` of another channel's reader (-124.7 ps). Every other listed path keeps at least 61.2 ps: a gate list's admin window into the scheduler's register read (61.2 ps), ``entry_close_step`` (79.5 ps) and the read count's ``clear_done`` (89.6 ps) keep less than 100 ps. The reset paths from the unit reset registers to the ports keep 103.3 ps (``m_axis_tvalid``) or more by the estimate. The nets of many loads, the unit resets among them, are left unbuffered by synthesis, which counts their buffers as built, so their timing rests on the estimate and on each unit's layout. The run before this version's reset stages and egress changes estimated 2,831 ps, missed by 271 ps on paths from an egress reader's frame entry through its bank's read arbitration into other channels' readers, and earlier versions 2,664 ps and 2,495 ps. Units flattened into the top (the stream filters and gates, the recovery functions and the meters) show only when they hold one of the top's listed paths. The synthesis of the whole design takes more than 11 GB of memory.
+     - ``make synth`` estimates the layout of the default build at 2,428 ps against 2,560 ps (2,305,917 cells, 476,549 registers), with its latest path from the register file's counter request index into the statistics. Synthesis aims at 96% of the period (tools/README.rst), and the slacks of the listed paths are against the period. The least of them keep 31.1 ps (a gate list's admin window into the scheduler's register read), 90.2 ps (the read counts' ``clear_done``) and 95.2 ps (``step_next`` into a gate list's next cycle close), and every other listed path keeps more than 98 ps. The reset paths from the unit reset registers to the ports keep 247.9 ps or more (``s_axil_arready``). Three runs of nearly the same design have put different paths 30 to 45 ps apart, so a margin under about 50 ps is not firm. The nets of many loads, the unit resets among them, are left unbuffered by synthesis, which counts their buffers as built, so their timing rests on the estimate and on each unit's layout. Units flattened into the top (the stream filters and gates, the recovery functions and the meters) show only when they hold one of the top's listed paths. The synthesis of the whole design takes more than 11 GB of memory.
    * - Coverage measure
      - ``make coverage`` reports from CI's own runs, in which only the top-level tests run under Verilator, so the unit tests add no coverage data. It reached 98.5% of the RTL's lines (6,611 of 6,710) and 96.9% of its branches (2,678 of 2,764) over the 76 top-level tests, against 90% of each, and hit all 60 cover points (the second ``.ci/run`` under ``taskset -c 0,1`` of the README, section Build and test). The first, before the last changes of the egress block, reached 98.6% and 97.0% (test plan, section Coverage). The earlier count over every unit and top-level test (99.7% and 99.4%, on the release before this one) left 16 arms untaken, so about 67 of the 83 arms that the first of CI's runs left untaken are taken only by unit tests. A branch is every arm of an if, an else-if chain, a case and a conditional operator, counted once for its place in the source. Seven arms begin with a ``return``, which Verilator 5.052 never counts, so they stay missed whatever the tests do (``reduce_step``, ``charged`` and ``family_rows``). The test plan lists the untaken arms by file.
    * - Unknown values accepted by the layout equivalence check
-     - The equivalence check of a routed unit lets an output or net that the reference's findings name as unknown take any value. In ``make pnr-eq-ingress`` these are the request outputs of channels 9 to 16, which the ingress laid out alone leaves undriven because the request interface takes its default size of 17 channels at four ports. A check of a copy of the routed netlist limited to the 9 driven channels showed every driven output equal under the strict rule, and that check is not a make target. In ``make pnr-eq-streamid`` it is the read one entry past the end of the cuckoo path in ``nt_stream_id_path`` (``move_dest``), whose value the select on the last index discards in every state the path reaches, by a reading of the RTL, not by a proof. Under the strict rule the check of the routed stream identification had no answer at a budget of 900 seconds, also for the layout of this version. The host port and the port have ``unique case`` statements whose unlisted values the reference leaves unknown, so ``make pnr-eq-host`` and ``make pnr-eq-port`` take the same rule. Copies of those two checks under the strict rule, which are not make targets, proved the routed netlists of this version equal. In ``make pnr-eq-buffer`` the unknowns are the outputs of lines 9 to 16 and of banks 2 and 3, which the four-port buffer laid out alone leaves undriven because its interfaces take their default sizes, and the read of a line's three-entry bank queue at the fourth value of its pointer, which the pointer never takes after reset, by a reading of the RTL. No strict check of the buffer was run. In ``make pnr-eq-filter`` it is the read of the 9-entry ``no_match_drop`` by a 4-bit index, by a register read address in ``nt_filter_gate`` and by a frame's port in ``nt_stream_filter``, which synthesis flags as able to pass the end. Only mapped register addresses and ports 0 to 8 reach it, by a reading of the RTL, not by a proof, and the routed filter was not checked under the strict rule. In ``make pnr-eq-egress`` it is the reads that synthesis flags as able to pass the end of ``credit`` in ``nt_sched_regs`` and of the operands of ``nt_gate_start``'s bit-serial steps, which were not checked further.
+     - The equivalence check of a routed unit lets an output or net that the reference's findings name as unknown take any value. In ``make pnr-eq-ingress`` these are the request outputs of channels 9 to 16, which the ingress laid out alone leaves undriven because the request interface takes its default size of 17 channels at four ports. A check of a copy of the routed netlist limited to the 9 driven channels showed every driven output equal under the strict rule, and that check is not a make target. In ``make pnr-eq-streamid`` it is the read one entry past the end of the cuckoo path in ``nt_stream_id_path`` (``move_dest``), whose value the select on the last index discards in every state the path reaches, by a reading of the RTL, not by a proof. Under the strict rule the check of the routed stream identification had no answer at a budget of 900 seconds, also for the layout of this version. The host port and the port have ``unique case`` statements whose unlisted values the reference leaves unknown, so ``make pnr-eq-host`` and ``make pnr-eq-port`` take the same rule. Copies of those two checks under the strict rule, which are not make targets, proved the host port's routed netlist and the port's before it gave its preemption state to the egress block equal, and were not run on the port's present layout. In ``make pnr-eq-buffer`` the unknowns are the outputs of lines 9 to 16 and of banks 2 and 3, which the four-port buffer laid out alone leaves undriven because its interfaces take their default sizes, and the read of a line's three-entry bank queue at the fourth value of its pointer, which the pointer never takes after reset, by a reading of the RTL. No strict check of the buffer was run. In ``make pnr-eq-filter`` it is the read of the 9-entry ``no_match_drop`` by a 4-bit index, by a register read address in ``nt_filter_gate`` and by a frame's port in ``nt_stream_filter``, which synthesis flags as able to pass the end. Only mapped register addresses and ports 0 to 8 reach it, by a reading of the RTL, not by a proof, and the routed filter was not checked under the strict rule. In ``make pnr-eq-egress_queue`` it is an ``x`` constant in ``nt_egress_queue`` that the check printed, which was not examined further. In ``make pnr-eq-egress`` it is the reads that synthesis flags as able to pass the end of ``credit`` in ``nt_sched_regs`` and of the operands of ``nt_gate_start``'s bit-serial steps, which were not checked further.
    * - Port delays of the unit layouts
-     - Units are laid out against the budget of README, section Port delays. No step checks that the units of the bridge keep joined pins within the 0.4 mm that the wire's 300 ps allows, because the bridge is not laid out whole. The fast corner's minimum input delay of 80 ps also serves WC, and a neighbour latency's early value is taken as half its WC value without a measurement, so inputs are padded for hold beyond what a slow neighbour needs, which costs setup on the padded inputs. Two units that both have a neighbour latency are not covered when joined to each other. Combinational paths from an input to an output get 800 ps by an exception and are timed whole only by ``make synth``, for setup at WC.
+     - Units are laid out against the budget of README, section Port delays. No step checks that the units of the bridge keep joined pins within the 0.4 mm that the wire's 300 ps allows, because the bridge is not laid out whole. The fast corner's minimum input delay of 80 ps also serves WC, and a neighbour latency's early value is taken as half its WC value without a measurement, so inputs are padded for hold beyond what a slow neighbour needs, which costs setup on the padded inputs. A unit with a neighbour latency has its outputs checked for hold at BC against the late value, and its routed tree comes out 13 to 18 % faster than the estimates that the hold repair works on, so outputs that meet hold after global routing can miss it once routed: the statistics by 37.3 ps and the buffer by 65.9 ps, after meeting by 40.5 and 46.8 ps after global routing, and the class queue by 20.9 ps and the read counts by 1.7 ps. A latency for each corner, or port delays taken from the routed tree's own latency, would remove the cause, and neither is built. Two units that both have a neighbour latency are not covered when joined to each other. Combinational paths from an input to an output get 800 ps by an exception and are timed whole only by ``make synth``, for setup at WC.
    * - Egress block layout
-     - ``make pnr`` lays out the 13 modules that the egress block instantiated before its split, each alone (README, section Layout), because the layout of the whole block (``make pnr-egress``, four ports with a pool of 4,096 cells and 512 descriptors a port) has not routed clean. Its one run, resumed from its own global route after the machine ran out of memory in the router, stopped with 277 router violations, 201 of them in the channel west of one macro column near the die's bottom edge, and the extraction refused the layout, so it gives no routed timing. After global routing it missed setup at WC by 61.1 ps on a path within channel 2 from the reader's frame entry into the editor's data register, a path between two parts that their own layouts do not time, and by 31.8 ps on an editor's output against the port delay of 850 ps. ``make pnr-eq-egress`` proved its routed netlist equal to the RTL in 247 seconds, with the reads past the end that the entry Unknown values accepted by the layout equivalence check names taken as free. The part runs time each part against the SDC's port delays alone. Against the port delay budget the bank read arbiter misses setup by 108.0 ps on its combinational path from a request key to a grant, the class queue by 325.0 ps on ``pop_desc`` and the read counts by 137.1 ps from ``read_valid`` (Layout of every unit, above). The host's scheduler and editor, the express readers and the editors and R-TAG stages of ports 1 to 3 are forms of the laid-out modules that differ by a constant and are not laid out. A synthesis of the whole ``nt_egress`` alone misses the clock on a path from an input of the time interface into a gate list's restart engine, which the port's input delay of 850 ps starts late: by 311 ps from ``time_in.step_ns`` at the full sizes (481,178 cells) and by 292 ps from ``time_in.jump`` at the layout's sizes (458,546 cells). In the bridge these inputs come from the time base's registers (``step_ns_next`` through the adder of the entry below), and in ``make synth`` the latest listed path from ``step_ns_next``, into a gate list's ``entry_close_step``, keeps 97.5 ps. The reduced pool and descriptor count are built only by that layout and by ``make test-egress_4p_reduced``, which runs the fill, random and reset scenarios of the testbench.
+     - ``make pnr`` lays out the 13 modules that the egress block instantiated before its split, each alone (README, section Layout), because the layout of the whole block (``make pnr-egress``, four ports with a pool of 4,096 cells and 512 descriptors a port) has not routed clean. Its one run, resumed from its own global route after the machine ran out of memory in the router, stopped with 277 router violations, 201 of them in the channel west of one macro column near the die's bottom edge, and the extraction refused the layout, so it gives no routed timing. After global routing it missed setup at WC by 61.1 ps on a path within channel 2 from the reader's frame entry into the editor's data register, a path between two parts that their own layouts do not time, and by 31.8 ps on an editor's output against the port delay of 850 ps. ``make pnr-eq-egress`` proved its routed netlist equal to the RTL in 247 seconds, with the reads past the end that the entry Unknown values accepted by the layout equivalence check names taken as free. The part runs time each part against the SDC's port delays alone. Against the port delay budget the class queue and the read counts miss (Layout of every unit, above), and the other eleven parts meet every target. The host's scheduler and editor, the express readers and the editors and R-TAG stages of ports 1 to 3 are forms of the laid-out modules that differ by a constant and are not laid out. A synthesis of the whole ``nt_egress`` alone misses the clock on a path from an input of the time interface into a gate list's restart engine, which the port's input delay of 850 ps starts late: by 311 ps from ``time_in.step_ns`` at the full sizes (481,178 cells) and by 292 ps from ``time_in.jump`` at the layout's sizes (458,546 cells). In the bridge these inputs come from the time base's registers (``step_ns_next`` through the adder of the entry below), and in ``make synth`` the latest listed path from ``step_ns_next``, into a gate list's ``cycle_next_close_step``, keeps 95.2 ps. The reduced pool and descriptor count are built only by that layout and by ``make test-egress_4p_reduced``, which runs the fill, random and reset scenarios of the testbench.
    * - Read count RAM use
      - The read counts of a bank are 4 bits wide and sit in tiles of the 64-bit register file macro, one count a row, so at four ports 512 of the egress block's 1,072 macros hold a sixteenth of their capacity. Sixteen counts a row would need a write of one count within a row.
    * - Step of the next cycle into the gate lists
-     - ``step_ns_next`` of the time interface is formed without a register, from the increment registers and the fraction, because a new increment is used from the third cycle after its write (interface reference, section Time) and the step of the next cycle already uses it in the cycle the increment register shows it. Each gate list register that subtracts it forms its sum and the sum less 512 without it, so the step meets a 9-bit subtract and a select. In ``make synth`` its latest listed path, into an entry's close step (``entry_close_step``), keeps 97.5 ps.
+     - ``step_ns_next`` of the time interface is formed without a register, from the increment registers and the fraction, because a new increment is used from the third cycle after its write (interface reference, section Time) and the step of the next cycle already uses it in the cycle the increment register shows it. Each gate list register that subtracts it forms its sum and the sum less 512 without it, so the step meets a 9-bit subtract and a select. In ``make synth`` its latest listed paths, into the next cycle's close step (``cycle_next_close_step``) and an entry's close step (``entry_close_step``), keep 95.2 and 101.4 ps.
    * - Fast corner timing of exclusive-or cells
      - When the router reads the platform's fast-corner Liberty file of simple cells, it warns that the A-to-Y timing group of the XNOR2 and XOR2 cells has no match in the cell it links and passes it by. How paths through that pin are timed at the BC corner was not checked, so the BC hold slack of the layout table may leave them out.
    * - Clears after reset
@@ -60,7 +58,7 @@ Weaknesses
    * - Learning of frames dropped by the meter or frame elimination
      - The learn is committed in cycle 10, behind the filter and gate verdict but before the meter's (cycle 12), so a frame that the meter or frame elimination drops still learns its source address.
    * - Stream filter and gate timing
-     - Cycle 9 holds an 8-to-1 select of a 443-bit gate record, five 80-bit time compares side by side and the record merge, and the gate engine's E2 four time additions side by side ahead of the record shift, so neither has two compares or adds in series. The stream gate search orders its two times a cycle before it forms their difference, splits the seconds differences in two halves and forms its result in two cycles (115 cycles a search), and the engine's E1 time compares are split in two and joined in E2. In the last ``make synth`` no module of the unit is among those built apart, and the unit is flattened into the top, whose listed paths are all in the egress block, so its paths are known only to keep at least -269.6 ps (Clock margin at the slow corner). Synthesized alone at the default sizes (1,024 meters, 64 list entries) before the search was changed, ``nt_filter_gate`` reached 1,561 ps by the layout estimate, its latest path running from the row select of an admin list's RAM in the gate command block to the table response. Cycle 3 of the MAC table holds a select among nine pending sets. The unit is laid out at 256 meters and 16 list entries, not at the default size (README, section Layout).
+     - Cycle 9 holds an 8-to-1 select of a 443-bit gate record, five 80-bit time compares side by side and the record merge, and the gate engine's E2 four time additions side by side ahead of the record shift, so neither has two compares or adds in series. The stream gate search orders its two times a cycle before it forms their difference, splits the seconds differences in two halves and forms its result in two cycles (115 cycles a search), and the engine's E1 time compares are split in two and joined in E2. The search forms the seconds on either side of its target in halves in its first two cycles, so no cycle holds two adds in series, and the unit takes its time from a register at its input and gives its table answer from a register at its output. In ``make synth`` the unit is flattened into the top, so its paths are known to keep at least the top's least listed slack (Clock margin at the slow corner). Synthesized alone at 256 meters and 16 list entries by ``make pnr-filter``, ``nt_filter_gate`` reaches 1,615 ps by the layout estimate, its latest path running from the filter table's read to ``meter_early_valid``. Cycle 3 of the MAC table holds a select among nine pending sets. The unit is laid out at 256 meters and 16 list entries, not at the default size (README, section Layout).
    * - Stream gate margins
      - The exactness of every gate change rests on entries of at least 32 cycles, a look-back of 45 cycles and a refresh every 32 cycles. The margins are argued in the unit document for cycle increments up to 2.6 ns and checked by assertion in the unit test, not proved.
    * - Stream gate list storage
@@ -102,7 +100,7 @@ Weaknesses
    * - MAC merge link model scope
      - The protocol model leaves out hold and release, link fault, reset, disabling and restarting verification, and the whole frames sent while verification runs. These are covered only by the directed and random cases of ``make test-mac_mm``. Its run time (103 seconds on a loaded machine) brings ``make model`` close to its five-minute limit.
    * - MAC merge resume and timing
-     - A continuation starts when the stream has its next beat, and the egress reader must then keep up as at a frame start, or the frame underruns. The unit testbench's sources never stall, so only the top-level tests exercise this. In ``make synth`` the port is built apart. Its latest listed paths are the egress stream's data through the transparent clock stage into a transmit MAC's slot register (109.1 ps express, 114.7 ps preemptable), the read response of the MAC merge registers (110.0 ps) and, among its register paths, the preemptable receive MAC's end position into its beat count (130.3 ps). A synthesis of the port alone at the slow corner (the synthesis script pointed at ``nt_port`` in a scratch run, not a make target), before this version's timing changes, estimated 1,252 ps.
+     - A continuation starts when the stream has its next beat, and the egress reader must then keep up as at a frame start, or the frame underruns. The unit testbench's sources never stall, so only the top-level tests exercise this. In ``make synth`` the port is built apart. Its latest listed paths are the receive MACs' ``sop`` outputs (109.8 ps express, 110.3 ps preemptable), the read response of the MAC merge registers (110.8 ps) and the egress stream's data through the transparent clock stage into the express transmit MAC's slot register (114.1 ps). A synthesis of the port alone at the slow corner (the synthesis script pointed at ``nt_port`` in a scratch run, not a make target), before this version's timing changes, estimated 1,252 ps.
    * - MAC merge unit testbench
      - The line model, the model transmitter and the delimiter table in the testbench were written by the designer of the sublayer, from the standard and the interface reference, not by a separate verifier. The preemption delay bound is measured, not asserted. The coverage of the MAC unit tests is in the coverage entry above.
    * - Egress frame return
@@ -122,7 +120,7 @@ Weaknesses
    * - Scheduler testbench
      - Its MAC models never preempt, and it checks strict priority among eligible classes only through the bound checker's assertion that a popped class is eligible. Its reference schedule, including the replacement and swap after a time change with a swap pending and the admin entries read back, was written by the unit's designer from the interface reference.
    * - Start of a stripped frame
-     - A frame whose R-TAG is stripped leaves the transmit stage one cycle later than other frames. The egress unit test measured a worst enqueue-to-sop time of 9 cycles against its limit of 10 (``make test-egress``); the top-level latency test was not run with the stage. The stage's byte selection lies on the path from the editor's output register to the MAC. In ``make synth`` the port's part of that path, from the egress stream into a transmit MAC's slot register, keeps 109.1 ps. The stage is flattened into the top, whose listed paths are all in the egress block's count reads, so its own paths are known only to keep at least -269.6 ps (Clock margin at the slow corner).
+     - A frame whose R-TAG is stripped leaves the transmit stage one cycle later than other frames. The egress unit test measured a worst enqueue-to-sop time of 9 cycles against its limit of 10 (``make test-egress``); the top-level latency test was not run with the stage. The stage's byte selection lies on the path from the editor's output register to the MAC. In ``make synth`` the port's part of that path, from the egress stream into a transmit MAC's slot register, keeps 109.1 ps. The stage is flattened into the top, so its own paths are known only to keep at least the top's least listed slack, 31.1 ps (Clock margin at the slow corner).
    * - Reset timeout bound
      - The bound of the interface reference (10,554 cycles in the eight-port build after the period ends, 2,076 with four ports, plus 10 or 2 cycles a command of tables 7 and 8) is counted from the receive arrival rule and the ingress pick bound, which rest on the arguments and proofs of the ingress unit. ``nt_frer_scan_check`` asserts it for every scan in the top-level tests, none of which loads the pipeline near the rule's limit. ``make test-frer`` drives nine frames in every ten slots, the rule's long-run limit, and measured the last of 64 resets 8,274 cycles after the first frame against 10,842; the bursts of up to 161 picks that the rule allows are not driven by any test.
    * - Latent steps after a decision on the same state
@@ -134,9 +132,9 @@ Weaknesses
    * - Recovery pipeline model bound
      - The Murphi model of the recovery pipeline explores runs of four operations with any idle cycles between them, so it is a bounded search, not a proof. With the timer a scan visit takes from the decision before it, four operations take 1,354,679 states and 54 seconds; five operations took 265 seconds on two cores without an error before that rule was added, and have not been run since.
    * - Recovery decision loop timing
-     - The cycle 12 loop holds a state select, a history bit test and shift, and a 20-bit saturating add, and stays in one cycle. A synthesis of ``nt_frer`` alone at history 32, on the design before a scan visit took the timer of the decision before it, reached 898 ps with its latest path in the cycle 11 preparation (``s11`` into ``s12_test_due``), not in the loop. A synthesis of ``nt_frer_recovery`` alone (history 32, RAMs as macros, ports given 1,000 ps of the period) estimated 1,299 ps, set by its ports. In ``make synth`` the unit is flattened into the top, whose listed paths are all in the egress block, so the paths of the loop are known only to keep at least -269.6 ps, and the run names none of its own.
+     - The cycle 12 loop holds a state select, a history bit test and shift, and a 20-bit saturating add, and stays in one cycle. A synthesis of ``nt_frer`` alone at history 32, on the design before a scan visit took the timer of the decision before it, reached 898 ps with its latest path in the cycle 11 preparation (``s11`` into ``s12_test_due``), not in the loop. A synthesis of ``nt_frer_recovery`` alone (history 32, RAMs as macros, ports given 1,000 ps of the period) estimated 1,299 ps, set by its ports. In ``make synth`` the unit is flattened into the top, so the paths of the loop are known only to keep at least the top's least listed slack, 31.1 ps, and the run names none of its own.
    * - Meter timing
-     - The meter and one counter family met the clock in a synthesis of the unit alone with the RAM as a black box, whose output time was assumed, and by the synthesis estimate of the layout. In ``make synth`` the counter families are built apart and keep at least 105.6 ps (``s4_data`` into the ``snap_data`` output), while the meter is flattened into the top, whose listed paths are in the egress block, so its paths are known only to keep at least -269.6 ps and none is named. The meter unit, laid out alone with 256 meters, keeps 947.9 ps of setup slack at the slow corner (README, section Layout). The statistics unit, which holds the counter families, kept 265.4 ps at the slow corner in its last clean layout with four ports and 256 meters, before the clear of every tile, and the layout of this version, which the router leaves with faults, keeps 482.3 ps by the global route's estimate of its wires.
+     - The meter and one counter family met the clock in a synthesis of the unit alone with the RAM as a black box, whose output time was assumed, and by the synthesis estimate of the layout. In ``make synth`` the counter families are built apart and keep at least 107.6 ps (``s4_data`` into the ``snap_data`` output), while the meter is flattened into the top, so its paths are known only to keep at least the top's least listed slack, 31.1 ps, and none is named. The meter unit, laid out alone with 256 meters, keeps 947.9 ps of setup slack at the slow corner (README, section Layout). The statistics unit, which holds the counter families, kept 265.4 ps at the slow corner in its last clean layout with four ports and 256 meters, before the clear of every tile, and the layout of this version, which the router leaves with faults, keeps 482.3 ps by the global route's estimate of its wires.
    * - Meter refresh bound
      - The refill is exact only while every meter is rewritten within 2^20 cycles. Idle positions refresh the meters in turn, which meets the bound with a large margin at the pipeline's load limit, but the margin is argued, not asserted.
    * - Meter and family RAM ports
@@ -184,7 +182,7 @@ Weaknesses
    * - R-TAG behind three received tags
      - The transmit stage looks behind a third tag only when the VLAN editor pushed one, as the parser finds an R-TAG behind at most two tags. A frame received with three tags and an R-TAG is sent with no R-TAG action, as the parser's flag says, and an R-TAG inserted in a frame received with three tags goes between its second and third tag.
    * - One-step transparent clock timing
-     - The residence is summed over two cycles, as one carry-save row of the two counts and the offset followed by two 24-bit halves. In ``make synth`` no register path of the stage is among the port's four latest, the fourth of which keeps 153.1 ps, and the stage lies on the port's path from the egress stream's data into a transmit MAC's slot register (109.1 ps express, 114.7 ps preemptable). A port synthesized alone, before this version's changes, reached 1,129 ps.
+     - The residence is summed over two cycles, as one carry-save row of the two counts and the offset followed by two 24-bit halves. In ``make synth`` no register path of the stage is among the port's listed paths, and the stage lies on the port's path from the egress stream's data into the express transmit MAC's slot register (114.1 ps). A port synthesized alone, before this version's changes, reached 1,129 ps.
    * - Transparent clock tests take the egress start from the line
      - The scoreboard applies the correction for the start character it saw, so the tests check the residence given the start, and the start itself only by the scheduling rules every test applies.
    * - Run time of the bank admission test

@@ -151,7 +151,7 @@ The runner applies each entry's operation in the cycle the entry takes effect: S
 Timing
 ======
 
-The time compare is a sign test of a countdown register. The close time is registered from the least of three countdowns, and eligibility compares it with the registered head duration. The start permit compares a duration computed from the registered sop beat's length with the registered close time of its class. The frame return keeps the MAC's start decision out of the reader's logic: the permit's failure, the MAC's take of the sop beat and a bank grant each enter a register through a gate or two, and the withdrawal, the descriptor release, the returned heads and the deferred counts are formed from registers. The start engine does one add and two subtractions of 33 bits a cycle, and the install pass one 32-bit add a class a cycle. ``make synth`` times them with the default build. The close times that a list start or an entry change loads are kept ready in registers, so the longest paths run from the list's state through the start selection or the entry prefetch and the minimum compares into a close register.
+The time compare is a sign test of a countdown register. The close time is registered from the least of three countdowns, and eligibility compares it with the registered head duration. The start permit compares a duration computed from the registered sop beat's length with the registered close time of its class. The frame return keeps the MAC's start decision out of the reader's logic: the permit's failure, the MAC's take of the sop beat and a bank grant each enter a register through a gate or two, and the withdrawal, the descriptor release, the returned heads and the deferred counts are formed from registers. The start engine keeps its lead less the steps so far and forms the start time left in its last cycle as one add, with the cycle's step on the low bits alone, and the install pass does one 32-bit add a class a cycle. ``make synth`` times them with the default build. The close times that a list start or an entry change loads are kept ready in registers, so the longest paths run from the list's state through the start selection or the entry prefetch and the minimum compares into a close register.
 
 The fetched runs are registered after the bank select, and the install pass reads the admin RAM, which has no bank select, forms the head from registers and registers each entry's runs before the bank write, so no bank select or run sum meets a RAM's input. Every close and countdown register takes one sum of a time and an addend, each selected from registers by the list's decisions (the fetched run, the interval, the cycle time or the run of a list head). ``step_ns_next`` comes from the time base's next values without a register and arrives late in the cycle, so it stays out of that sum: the sum and the sum less 512 are formed side by side, the step is subtracted from the low nine bits alone, and their borrow selects the high bits (``sum_less_step`` in the scheduler package). The swap and replacement closes enter the close minimum from their registers, so a close just placed counts from the next cycle, well before its start at least 2,048 ns ahead. The start engine adds and reduces its two remainders in cycles of their own, and finds a base one second ahead by equality compares of the seconds. The figures of ``make synth`` are listed in the known issues (Clock margin at the slow corner).
 
@@ -606,7 +606,7 @@ A reader commits to its next frame while the current frame still streams, so a h
 
 A discard during a link fault also needs ``TX_ENABLE``. With both a fault and ``TX_ENABLE`` clear, frames stay queued and are neither sent nor counted.
 
-The bank arbitration path runs from a reader's registers through the urgency key, the arbitration tree and the cell compare back into the reader's grant registers. The distance register took the two adders of the cell sequence off it. ``make synth`` on the default build lists the block's latest path at a slack of 303 ps in the layout estimate, from the register bus into the scheduler registers, and lists no path through the arbitration. Registering the whole key was tried earlier and made 7 of 18,121 queued frames in the eight-port build offer their sop 3 cycles after the MAC's last slot, so it was not adopted.
+The bank arbitration path runs from a reader's registers through the urgency key, the compares of every pair of keys, the one-hot winner and its cell match back into the reader's grant registers. The distance register took the two adders of the cell sequence off it. ``make synth`` on the default build lists no path through the arbitration among the block's latest, and the bank read arbiter laid out alone takes 510 ps from a key to a grant (README, section Layout). Registering the whole key was tried earlier and made 7 of 18,121 queued frames in the eight-port build offer their sop 3 cycles after the MAC's last slot, so it was not adopted.
 
 The eop-to-sop bound follows from the rank of a frame's last cell (section Transmit gap). A last cell granted within its bound leaves the next frame's first reads one cycle to spare for a stripped frame and two for any other, also after a frame whose tag is popped, because its ranks count the editor's need. Behind a frame of up to four cells the frame behind is read ahead, and its first reads have 4 cycles behind an 8-beat frame to be granted with a cycle to spare for a stripped frame, the first 2 of them not urgent. A first-rank read or urgent reads of other lines with lower ranks can take those cycles, and more than four lines whose next frames ask one bank for their first cells in the same cycles cannot all keep the spare cycle. The last cell of a four-port three-cell frame is held to a lead 2 cycles shorter, and the frame behind it is read ahead only once that cell is granted. The testbench measures the spare cycle as the rank of every first read of a next frame at its grant, which is not asserted, because a frame that reaches its queue late is read late by right and the checker cannot tell it apart (known issues, Transmit gap after a short last cell).
 
