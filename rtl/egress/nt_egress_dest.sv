@@ -40,7 +40,7 @@ module nt_egress_dest
   logic                                         return_apply;
   logic                                         return_busy;
   logic                                         pop_commit;
-  logic    [       DUR_W-1:0]                   head_duration     [NUM_CLASSES];
+  logic    [       DUR_W-1:0]                   head_duration      [NUM_CLASSES];
   logic    [ NUM_CLASSES-1:0]                   class_eligible;
   logic                                         discarding;
   logic                                         preemptable_picked;
@@ -107,7 +107,7 @@ module nt_egress_dest
 
   // one reader's frames go back at a time, the express reader's first
   assign return_second = !dest_return_valid[0];
-  assign return_busy   = dest_withdrawing != '0 || dest_return_valid != '0;
+  assign return_busy = dest_withdrawing != '0 || dest_return_valid != '0;
 
   // an enqueue to an empty queue, two cycles on, when an idle reader takes it
   logic alone_one_ago;

@@ -65,11 +65,10 @@ module nt_gate_start
   logic signed [ SEC_W:0] norm_sec;
   logic        [NS_W-1:0] norm_ns;
 
-  assign sub_sec  = signed'({1'b0, target_sec}) - signed'({1'b0, base_sec});
-  assign sub_ns   = signed'({1'b0, target_ns}) - signed'({1'b0, base_ns});
+  assign sub_sec = signed'({1'b0, target_sec}) - signed'({1'b0, base_sec});
+  assign sub_ns = signed'({1'b0, target_ns}) - signed'({1'b0, base_ns});
   assign norm_sec = sub_ns[NS_W] ? sub_sec - 1 : sub_sec;
-  assign norm_ns = NS_W'(sub_ns[NS_W] ? unsigned'(sub_ns) + {1'b0, NS_PER_SEC}
-      : unsigned'(sub_ns));
+  assign norm_ns = NS_W'(sub_ns[NS_W] ? unsigned'(sub_ns) + {1'b0, NS_PER_SEC} : unsigned'(sub_ns));
 
   // A base under two seconds ahead lies 1 s or 2 s less norm_ns away. The three sums that can
   // give are formed from registers side by side, and a difference of exactly one second is found
@@ -79,8 +78,7 @@ module nt_gate_start
   logic signed [TIME_W-1:0] ahead_one;
   logic signed [TIME_W-1:0] ahead_two;
 
-  assign sec_one_short = sub_ns[NS_W] ? base_sec == target_sec
-      : {1'b0, base_sec} == target_sec_up;
+  assign sec_one_short = sub_ns[NS_W] ? base_sec == target_sec : {1'b0, base_sec} == target_sec_up;
   assign ahead_zero = TIME_W'(base_ns) - TIME_W'(target_ns);
   assign ahead_one = TIME_W'(base_ns) - TIME_W'(target_ns) + TIME_W'(NS_PER_SEC);
   assign ahead_two = TIME_W'(base_ns) - TIME_W'(target_ns) + TIME_W'(2 * 1_000_000_000);

@@ -4,21 +4,21 @@ module nt_gate_search
 #(
     parameter int GCL_DEPTH = 64
 ) (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  ptp_time_t               now,
-    input  logic                    abort,
-    input  logic                    start,
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  ptp_time_t                    now,
+    input  logic                         abort,
+    input  logic                         start,
     // a restart after a time change places the list on the new time: it takes the cycles before
     // the base time too and gives the last cycle start at or before its placement time
-    input  logic                    periodic,
-    input  ptp_time_t               base,
-    input  logic [CYCLE_TIME_W-1:0] cycle_time,
-    input  logic                    ack,
-    output logic                    busy,
-    output logic                    done,
-    output ptp_time_t               result,
-    output ptp_time_t               place_time
+    input  logic                         periodic,
+    input  ptp_time_t                    base,
+    input  logic      [CYCLE_TIME_W-1:0] cycle_time,
+    input  logic                         ack,
+    output logic                         busy,
+    output logic                         done,
+    output ptp_time_t                    result,
+    output ptp_time_t                    place_time
 );
 
   // The first base + n * cycle_time at or after now + LEAD_NS, or for a placement the last at or
@@ -45,15 +45,15 @@ module nt_gate_search
     SEARCH_DONE
   } search_state_e;
 
-  search_state_e                   state;
-  search_state_e                   state_next;
-  logic                            seconds_pass;
-  ptp_time_t                       target;
-  ptp_time_t                       place_target;
-  ptp_time_t                       lead_target;
-  ptp_time_t                       start_time;
-  ptp_time_t                       later;
-  ptp_time_t                       earlier;
+  search_state_e                    state;
+  search_state_e                    state_next;
+  logic                             seconds_pass;
+  ptp_time_t                        target;
+  ptp_time_t                        place_target;
+  ptp_time_t                        lead_target;
+  ptp_time_t                        start_time;
+  ptp_time_t                        later;
+  ptp_time_t                        earlier;
   logic          [            32:0] near_ns;
   logic          [       SEC_W-1:0] seconds_up;
   logic          [       SEC_W-1:0] seconds_down;
@@ -129,7 +129,7 @@ module nt_gate_search
   // Both targets are formed from the time, and the late periodic flag only selects. The engine
   // reads the target from a copy, which keeps its load off the search's own paths.
   assign place_target = time_add(now, PLACE_NS);
-  assign lead_target = time_add(now, LEAD_NS);
+  assign lead_target  = time_add(now, LEAD_NS);
 
   always_ff @(posedge clk) begin
     case (state)
@@ -164,10 +164,14 @@ module nt_gate_search
         nanoseconds <= {1'b0, later.ns} - {1'b0, earlier.ns};
         remainder <= '0;
         step <= '0;
-        seconds_up <= {target.sec[SEC_W-1:SEC_LOW_W] + SEC_HIGH_W'(seconds_up_low[SEC_LOW_W]),
-                       seconds_up_low[SEC_LOW_W-1:0]};
-        seconds_down <= {target.sec[SEC_W-1:SEC_LOW_W] - SEC_HIGH_W'(seconds_down_low[SEC_LOW_W]),
-                         seconds_down_low[SEC_LOW_W-1:0]};
+        seconds_up <= {
+          target.sec[SEC_W-1:SEC_LOW_W] + SEC_HIGH_W'(seconds_up_low[SEC_LOW_W]),
+          seconds_up_low[SEC_LOW_W-1:0]
+        };
+        seconds_down <= {
+          target.sec[SEC_W-1:SEC_LOW_W] - SEC_HIGH_W'(seconds_down_low[SEC_LOW_W]),
+          seconds_down_low[SEC_LOW_W-1:0]
+        };
       end
       SEARCH_BORROW: begin
         // the difference less one is formed beside it, as a + ~b, to keep a borrow chain off
@@ -198,8 +202,7 @@ module nt_gate_search
           nanoseconds <= nanoseconds << 1;
         end else begin
           if (scale_bit) begin
-            remainder <= added_less[REM_W] ? added :
-                added_less[CYCLE_TIME_W-1:0];
+            remainder <= added_less[REM_W] ? added : added_less[CYCLE_TIME_W-1:0];
           end
           step <= step - 1'b1;
         end

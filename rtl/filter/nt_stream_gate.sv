@@ -6,36 +6,36 @@ module nt_stream_gate
     localparam int ENTRY_W = $clog2(GCL_DEPTH),
     localparam int LIST_ADDR_W = BANK_INDEX_W + 1 + ENTRY_W
 ) (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-           nt_time_if.sink                       time_in,
+    input  logic                             clk,
+    input  logic                             rst_n,
+           nt_time_if.sink                   time_in,
     // cycle 7: the frame's arrival names its last-byte time
-    input  logic                                 time_valid,
-    input  logic               [  ARRIVAL_W-1:0] time_arrival,
+    input  logic                             time_valid,
+    input  logic           [  ARRIVAL_W-1:0] time_arrival,
     // cycle 8: gate lookup, answered in cycle 9
-    input  logic                                 lookup_valid,
-    input  logic               [     GATE_W-1:0] lookup_gate,
-    output gate_state_t                          gate_state,
+    input  logic                             lookup_valid,
+    input  logic           [     GATE_W-1:0] lookup_gate,
+    output gate_state_t                      gate_state,
     // command side
-    input  logic                                 mail_valid,
-    input  gate_mail_t                           mail,
-    output logic                                 mail_taken,
-    input  logic                                 list_write,
-    input  logic               [     GATE_BANK_W-1:0] list_write_bank,
-    input  logic               [LIST_ADDR_W-1:0] list_write_addr,
-    input  gate_entry_t                          list_write_data,
-    input  logic               [     GATE_W-1:0] swap_gate,
-    output ptp_time_t                            swap_time,
-    output gate_status_t       [ GATE_COUNT-1:0] status,
-    output logic               [ GATE_COUNT-1:0] sel,
-    input  logic                                 invalid_write,
-    input  logic               [     GATE_W-1:0] invalid_gate,
-    input  logic                                 invalid_enable,
-    input  logic                                 invalid_state,
-    output logic               [ GATE_COUNT-1:0] close_on_invalid,
-    output logic               [ GATE_COUNT-1:0] closed_invalid,
-    output logic                                 irq_swap,
-    output logic                                 clear_done
+    input  logic                             mail_valid,
+    input  gate_mail_t                       mail,
+    output logic                             mail_taken,
+    input  logic                             list_write,
+    input  logic           [GATE_BANK_W-1:0] list_write_bank,
+    input  logic           [LIST_ADDR_W-1:0] list_write_addr,
+    input  gate_entry_t                      list_write_data,
+    input  logic           [     GATE_W-1:0] swap_gate,
+    output ptp_time_t                        swap_time,
+    output gate_status_t   [ GATE_COUNT-1:0] status,
+    output logic           [ GATE_COUNT-1:0] sel,
+    input  logic                             invalid_write,
+    input  logic           [     GATE_W-1:0] invalid_gate,
+    input  logic                             invalid_enable,
+    input  logic                             invalid_state,
+    output logic           [ GATE_COUNT-1:0] close_on_invalid,
+    output logic           [ GATE_COUNT-1:0] closed_invalid,
+    output logic                             irq_swap,
+    output logic                             clear_done
 );
 
   localparam int RING_DEPTH = 64;
@@ -46,31 +46,31 @@ module nt_stream_gate
     ptp_time_t          now;
   } ring_entry_t;
 
-  ptp_time_t                     now_view;
-  logic                          jump_view;
-  logic        [  ARRIVAL_W-1:0] cycle_count;
-  logic        [     RING_W-1:0] ring_write_addr;
-  logic        [    EPOCH_W-1:0] epoch;
-  ptp_time_t                     now_ahead;
-  ring_entry_t                   ring_write_data;
-  logic        [     RING_W-1:0] ring_read_addr;
-  ring_entry_t                   s8_time;
-  ring_entry_t                   s9_time;
+  ptp_time_t                       now_view;
+  logic                            jump_view;
+  logic         [   ARRIVAL_W-1:0] cycle_count;
+  logic         [      RING_W-1:0] ring_write_addr;
+  logic         [     EPOCH_W-1:0] epoch;
+  ptp_time_t                       now_ahead;
+  ring_entry_t                     ring_write_data;
+  logic         [      RING_W-1:0] ring_read_addr;
+  ring_entry_t                     s8_time;
+  ring_entry_t                     s9_time;
 
-  logic                          visit_valid;
-  logic        [BANK_INDEX_W-1:0] visit_index;
-  logic        [ GATE_BANKS-1:0] bank_clear_done;
-  logic        [ GATE_BANKS-1:0] bank_mail_taken;
-  logic        [ GATE_BANKS-1:0] bank_irq_swap;
-  gate_record_t [GATE_BANKS-1:0] bank_record;
-  ptp_time_t   [ GATE_BANKS-1:0] bank_swap;
+  logic                            visit_valid;
+  logic         [BANK_INDEX_W-1:0] visit_index;
+  logic         [  GATE_BANKS-1:0] bank_clear_done;
+  logic         [  GATE_BANKS-1:0] bank_mail_taken;
+  logic         [  GATE_BANKS-1:0] bank_irq_swap;
+  gate_record_t [  GATE_BANKS-1:0] bank_record;
+  ptp_time_t    [  GATE_BANKS-1:0] bank_swap;
 
-  logic                          s9_valid;
-  logic        [     GATE_W-1:0] s9_gate;
-  logic        [     GATE_BANK_W-1:0] swap_bank;
-  gate_record_t                  s9_record;
-  logic        [GATE_CHANGES:0] s9_count;
-  gate_state_t                   s9_state;
+  logic                            s9_valid;
+  logic         [      GATE_W-1:0] s9_gate;
+  logic         [ GATE_BANK_W-1:0] swap_bank;
+  gate_record_t                    s9_record;
+  logic         [  GATE_CHANGES:0] s9_count;
+  gate_state_t                     s9_state;
 
   // The time is registered at the input and every user takes it a cycle late. The ring therefore
   // writes each cycle's time in the next cycle, at the counter less one, and stays exact.
@@ -105,7 +105,7 @@ module nt_stream_gate
 
   // time of each of the last 64 cycles; the look-back is at most 45
   assign ring_write_data = '{epoch: epoch + EPOCH_W'(jump_view), now: now_view};
-  assign ring_read_addr = RING_W'(time_arrival - ARRIVAL_W'(RX_REQ_LATENCY));
+  assign ring_read_addr  = RING_W'(time_arrival - ARRIVAL_W'(RX_REQ_LATENCY));
 
   nt_ram_1r1w #(
       .DEPTH(RING_DEPTH),
@@ -218,7 +218,7 @@ module nt_stream_gate
   // record's change times, which the engine keeps in ascending order.
   always_comb begin
     s9_record = bank_record[s9_gate[GATE_BANK_W-1:0]];
-    s9_count = '0;
+    s9_count  = '0;
     for (int change = 0; change < GATE_CHANGES; change++) begin
       s9_count[change+1] = time_at_or_after(s9_time.now, s9_record.changes[change]);
     end
@@ -244,14 +244,14 @@ module nt_stream_gate
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       close_on_invalid <= '0;
-      closed_invalid <= '0;
+      closed_invalid   <= '0;
     end else begin
       if (s9_valid && !gate_state.open && close_on_invalid[s9_gate]) begin
         closed_invalid[s9_gate] <= 1'b1;
       end
       if (invalid_write) begin
         close_on_invalid[invalid_gate] <= invalid_enable;
-        closed_invalid[invalid_gate] <= invalid_state;
+        closed_invalid[invalid_gate]   <= invalid_state;
       end
     end
   end
