@@ -106,7 +106,7 @@ Weaknesses
    * - Egress frame return
      - A frame offered without its start permit goes back to its queue (unit description Egress block, section Start permit). The cells it read before its start are counted and freed only when the editor releases them after the start, through a FIFO of 16 cells a channel. A bank gives its free count slots, the cycles whose read counts no reader, to the channels' FIFO heads by turns and grants no discard read while a head of the bank waits, so a head is counted within ``NUM_CHANNELS`` free slots of its bank, which the bound checker asserts. How many cycles pass between free slots depends on the reads of frames on the wire, and no bound in cycles is asserted. The FIFO cannot overflow, because a frame's sop is loaded only while the FIFO holds at most 8 cells, but a channel whose FIFO stayed above 8 would hold its next sop back. Before the turns and the discard hold, ``make test-egress_4p SIM=verilator`` filled a FIFO to all 16 and ``make test-egress SIM=verilator`` to 15. The figures of the present design are in the unit document's results. These frees come later than a count at the read would, which raises the buffer's pool and bank counts for that time. A frame that goes back is read again whole when it is picked again, and a frame read ahead behind a short frame and then dropped, because the pick at the start took another frame, costs the bank reads it made. After a change of ``PREEMPT_CLASSES`` a class is not picked for one reader while the other still holds a frame of it, so that a frame handed back never links to a frame the other reader has sent.
    * - Guard band of an express frame under preemptable load
-     - While the preemptable MAC may hold the line, an express class is eligible only with the longest wait ``P`` behind it in its guard band (interface reference, Egress scheduler, Guard bands). ``P`` is a worst case, so such a frame is not picked in a window that its actual wait would fit, and a window for express frames under preemptable load is sized with ``P`` or kept clear by a hold set ahead of it. The port's preemption state reaches the scheduler a cycle late and the pick cannot foresee a change, so a change of ``MM_CTRL``, of the verification result, of ``ADD_FRAG_SIZE``, a link fault, or a release of the hold within 7 cycles after the pick can still return an express frame. A preemptable class keeps the guard band without a wait: a preemptable frame picked while express frames hold or are about to take the line waits for them past its permit and goes back, and under steady express load it can go back at every opening. This is found by reasoning and by the S3 scenarios of ``make test-sched``, and no test makes the repeated case. A frame picked while the frame ahead of it on its own MAC is still being sent can also go back, once in its window.
+     - While the preemptable MAC may hold the line, an express class is eligible only with the longest wait ``P`` behind it in its guard band (interface reference, Egress scheduler, Guard bands). ``P`` is a worst case, so such a frame is not picked in a window that its actual wait would fit, and a window for express frames under preemptable load is sized with ``P`` or kept clear by a hold set ahead of it. The port's preemption state reaches the scheduler a cycle late and the pick cannot foresee a change, so a change of ``MM_CTRL``, of the verification result, of ``ADD_FRAG_SIZE``, a link fault, or a release of the hold within 7 cycles after the pick can still return an express frame. A preemptable class keeps the guard band without a wait: a preemptable frame picked while express frames hold or are about to take the line waits for them past its permit and goes back, and under steady express load it can go back at every opening. No wait bound like the express one can be added for it, because express frames take the line ahead of a waiting preemptable frame at every frame boundary, so its wait has no limit while express frames keep coming. A schedule avoids it by keeping the windows of express classes apart from those of preemptable classes or by a hold. This is found by reasoning and by the S3 scenarios of ``make test-sched``, and no test makes the repeated case. A frame picked while the frame ahead of it on its own MAC is still being sent can also go back, once in its window.
    * - Discards at a link fault
      - The interface reference gives no rate at which the heads of a faulted port's queues are discarded. In a run of the long faults of ``top_link_fault_discard`` with six senders at line rate, under Verilator, the faulted port discarded 913 to 925 frames of 60 to 129 bytes in a fault of 3,128 cycles, about one frame every 3.4 cycles, so its backlog outlasted the fault and about 80 frames that had not reached the head were sent after it. The test's long faults therefore take their load from two senders, whose backlog is discarded within the fault.
    * - Reset registers shared by a unit's parts
