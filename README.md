@@ -41,7 +41,7 @@ Two targets are not met in this version, and doc/known_issues.rst gives each wit
 | --- | --- | --- | --- |
 | Line rate, 64 to 2,000 bytes, all eight ports | no loss, no underrun, gaps of 12 bytes on average | no loss, no underrun; 1,777 gaps averaging 11.93 bytes, none outside 9 to 15 | `make test-top_line_rate` |
 | Line rate, random mix | as above | no loss, no underrun; 1,111 gaps averaging 12.00 bytes | `make test-top_line_rate` |
-| Line rate with the R-TAG stripped from every frame, all eight ports, 64, 65, 127 and 1,500 bytes, with and without a popped C-tag, and a random mix | no loss, no underrun, gaps of 12 bytes on average, none outside 9 to 15 | no loss, no underrun; 3,640 gaps averaging 11.97 bytes, none outside 9 to 15; four-port build 1,820 gaps averaging 11.98 bytes, none outside 9 to 15 | `make test-top_line_rate_rtag`, `make test-top_min_line_rate_rtag` |
+| Line rate with the R-TAG stripped from every frame, all eight ports, 64, 65, 127 and 1,500 bytes, with and without a popped C-tag, and a random mix | no loss, no underrun, gaps of 12 bytes on average, none outside 9 to 15 | no loss, no underrun; 3,640 gaps averaging 11.97 bytes, none outside 9 to 15; four-port build 1,820 gaps averaging 11.97 bytes, none outside 9 to 15 | `make test-top_line_rate_rtag`, `make test-top_min_line_rate_rtag` |
 | Express 64-byte latency, idle egress | at most 48 cycles from the last byte in | 34 cycles alone, 34 to 41 with eight frames ending in one cycle | `make test-top_latency` |
 | Express 64-byte latency to an idle port, seven other egress ports starting long frames on one bank (design review E1) | at most 48 cycles from the last byte | worst 41 cycles over 128 trials, every frame 12 cycles from enqueue to start | `make test-top_express_busy_banks` |
 | One-step correction fields, every event message over Ethernet, IPv4 and IPv6 with 0 to 2 tags, rate trim, time set and adjusted while frames wait | equal to the model, decoded by tshark | every corrected frame equal to the model byte for byte, every UDP checksum valid by tshark and by an independent sum, every correction read back by tshark | `make test-top_tc`, `make test-top_tc_udp`, `make test-top_tc_preempt` |
@@ -76,7 +76,7 @@ Two targets are not met in this version, and doc/known_issues.rst gives each wit
 
 The synthesis figure is from this version, with the reset registered at the pin and for each unit and every equal register of the bridge kept apart so that those reset registers stay apart (2,305,917 cells and 476,549 registers). Synthesis buffers no net of many loads and leaves that to layout, and the estimate counts such buffers as built. Every unit and egress part was laid out against the port delay budget of section Layout, the six that missed on their first run twice, and six of them miss (section Layout).
 
-The line rate, latency, preemption delay and start permit rows were measured under the default simulator on the version before the reset stages, the egress guard band, descriptor count and link-fault hand-back and the cut PTP messages, in which the egress reader reads the frame behind a frame of up to four cells ahead of that frame's start and the read counts take the deferred counts by turns, by `top_line_rate`, `top_line_rate_rtag`, `top_min_line_rate_rtag`, `top_latency`, `top_express_busy_banks`, `top_mm_preempt_delay` and `top_sched_permit`. On this version those tests pass with their checks in CI under Verilator, and their figures under the default simulator were not measured again. The maximum build's burst was measured by `top_max_regression` on the same earlier version. The stream gate change timing and the two guard band rows were measured under Verilator on this version, the guard band under preemptable load at three seeds.
+The line rate, latency, preemption delay and start permit rows and the maximum build's burst were measured under the default simulator on this version, by `top_line_rate`, `top_line_rate_rtag`, `top_min_line_rate_rtag`, `top_latency`, `top_express_busy_banks`, `top_mm_preempt_delay`, `top_sched_permit` and `top_max_regression`. The stream gate change timing and the two guard band rows were measured under Verilator on this version, the guard band under preemptable load at three seeds, and `top_stream_gate_all`, `top_guard_band_permit`, `top_guard_band_preempt`, `top_sched_gates` and `top_sched_time_swap` also passed under the default simulator with the same figures.
 
 ## Layout
 
