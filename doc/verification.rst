@@ -695,7 +695,7 @@ Code that has no gates in the netlist is left out through ``dv/coverage_exclusio
 
 Verilator 5.052 never counts an arm whose first statement is a ``return``, as a small module with a case of returns in a function shows, so such an arm reads 0 in every test. Seven arms of the design are written so (``reduce_step`` in ``nt_gate_start``, ``charged`` in ``nt_sched_cbs`` and ``family_rows`` in ``nt_stats_family_regs``), and they are counted as missed.
 
-The ``make coverage`` of a clean-clone ``.ci/run`` under ``taskset -c 0,1``, on this version before the last changes of the egress block, reached 98.6% of the lines (6,569 of 6,664) and 97.0% of the branches (2,654 of 2,737) over the 76 top-level tests and hit all 60 cover points. By unit:
+The ``make coverage`` of a clean-clone ``.ci/run`` under ``taskset -c 0,1`` on this version reached 99.0% of the lines (6,712 of 6,783) and 97.9% of the branches (2,729 of 2,788) over the 83 top-level tests and hit all 60 cover points. By unit:
 
 .. list-table::
    :header-rows: 1
@@ -707,26 +707,26 @@ The ``make coverage`` of a clean-clone ``.ci/run`` under ``taskset -c 0,1``, on 
      - 100.0% (428 of 428)
      - 99.5% (185 of 186)
    * - ``chan``
-     - 97.0% (296 of 305)
+     - 97.1% (297 of 306)
      - 88.9% (104 of 117)
    * - ``common``
      - 100.0% (42 of 42)
      - 100.0% (20 of 20)
    * - ``egress``
-     - 99.0% (1,416 of 1,430)
-     - 98.4% (633 of 643)
+     - 99.3% (1,484 of 1,494)
+     - 98.8% (670 of 678)
    * - ``filter``
-     - 98.9% (651 of 658)
-     - 97.6% (279 of 286)
+     - 99.1% (669 of 675)
+     - 97.9% (286 of 292)
    * - ``frer``
      - 99.5% (433 of 435)
-     - 98.7% (153 of 155)
+     - 98.7% (155 of 157)
    * - ``host``
-     - 85.2% (138 of 162)
-     - 84.8% (56 of 66)
+     - 87.0% (141 of 162)
+     - 89.4% (59 of 66)
    * - ``mac``
-     - 98.7% (850 of 861)
-     - 96.6% (342 of 354)
+     - 99.4% (876 of 881)
+     - 98.9% (358 of 362)
    * - ``macro``
      - 100.0% (6 of 6)
      - 100.0% (4 of 4)
@@ -734,14 +734,14 @@ The ``make coverage`` of a clean-clone ``.ci/run`` under ``taskset -c 0,1``, on 
      - 100.0% (260 of 260)
      - 98.9% (89 of 90)
    * - ``pipe``
-     - 98.7% (601 of 609)
-     - 97.4% (188 of 193)
+     - 99.7% (608 of 610)
+     - 99.5% (192 of 193)
    * - ``regs``
-     - 97.2% (599 of 616)
-     - 94.2% (290 of 308)
+     - 97.9% (603 of 616)
+     - 95.5% (294 of 308)
    * - ``streamid``
      - 99.5% (647 of 650)
-     - 98.3% (229 of 233)
+     - 99.1% (231 of 233)
    * - ``tc``
      - 100.0% (129 of 129)
      - 100.0% (57 of 57)
@@ -749,13 +749,13 @@ The ``make coverage`` of a clean-clone ``.ci/run`` under ``taskset -c 0,1``, on 
      - 100.0% (57 of 57)
      - 100.0% (21 of 21)
    * - ``top``
-     - 100.0% (16 of 16)
+     - 100.0% (32 of 32)
      - 100.0% (4 of 4)
    * - total
-     - 98.6% (6,569 of 6,664)
-     - 97.0% (2,654 of 2,737)
+     - 99.0% (6,712 of 6,783)
+     - 97.9% (2,729 of 2,788)
 
-The untaken arms of that run, by file: ``nt_regs`` 14, ``nt_parser`` 13, ``nt_host_port`` 10, ``nt_mac_rx`` 8, ``nt_fdb``, ``nt_gate_cmd`` and ``nt_stream_id_engine`` 4 each, ``nt_gate_start``, ``nt_mac_tx`` and ``nt_stats_family_regs`` 3 each, ``nt_crc32``, ``nt_gate_search`` and ``nt_sched_cbs`` 2 each, and one each in ``nt_buf_free``, ``nt_egress_desc_free``, ``nt_egress_queue``, ``nt_egress_rtag``, ``nt_gate_list``, ``nt_sched_regs``, ``nt_gate_engine``, ``nt_frer``, ``nt_frer_recovery``, ``nt_mm_rx``, ``nt_meter``, ``nt_maint_sched`` and ``nt_regs_port`` (``build/coverage/report/arms``). The earlier count below, which had the unit tests' data too, left 16 arms untaken, so about 67 of these 83 are taken only by unit tests, which add no data now that they run under the default simulator. They were not listed one by one.
+The untaken arms of that run, by file: ``nt_parser`` 13, ``nt_regs`` 11, ``nt_host_port`` 7, ``nt_gate_cmd``, ``nt_gate_start``, ``nt_mac_rx`` and ``nt_stats_family_regs`` 3 each, ``nt_gate_search``, ``nt_sched_cbs`` and ``nt_stream_id_engine`` 2 each, and one each in ``nt_buf_free``, ``nt_egress_reader``, ``nt_egress_rtag``, ``nt_fdb``, ``nt_frer``, ``nt_frer_recovery``, ``nt_gate_engine``, ``nt_meter``, ``nt_mm_rx`` and ``nt_sched_regs`` (``build/coverage/report/arms``, 59 in all). Unit tests add no data now that they run under the default simulator, so arms that only unit tests take are counted as missed. They were not listed one by one.
 
 Before each test ran once, every test also ran under Verilator with coverage. That count, on the release before this one, with the present report and exclusions, is kept below, with the arms it left untaken, as the reference for what the unit tests add. It was made over the data of 98 tests, as ``make coverage TESTS="..."`` with these names gives it: the unit tests ``buffer``, ``buffer4``, ``buffer_stripe``, ``classify``, ``classify_min``, ``egress``, ``egress_4p``, ``egress_seed21``, ``egress_strip_4p``, ``fifo``, ``frer``, ``frer_min``, ``host``, ``ingress``, ``ingress_min``, ``mac_mm``, ``mac_port``, ``meter``, ``meter_max``, ``meter_min``, ``parser``, ``regs``, ``regs_p4``, ``remark``, ``remark_p4``, ``sched``, ``sched_gcl16``, ``sched_gcl256``, ``stats_family``, ``stats_family_p4``, ``stream_gate``, ``stream_gate_min``, ``stream_id``, ``stream_id_max``, ``stream_id_min``, ``tc_patch``, ``time_base`` and ``ts_offset``, and the top-level tests ``top_arbitration``, ``top_bank_admission``, ``top_egress_reset``, ``top_express_busy_banks``, ``top_forwarding``, ``top_frer``, ``top_frer_family_copy``, ``top_frer_individual_counters``, ``top_host``, ``top_latency``, ``top_line_rate``, ``top_line_rate_rtag``, ``top_link_fault``, ``top_meter``, ``top_meter_rate``, ``top_min_regression``, ``top_min_stream``, ``top_mm_link``, ``top_mm_min_fragment``, ``top_mm_preempt_delay``, ``top_mm_rx_errors``, ``top_mm_tx_fault``, ``top_mm_verify``, ``top_mm_verify_timeout``, ``top_no_buffer``, ``top_priority``, ``top_random_init``, ``top_reassembly_drops``, ``top_reset``, ``top_runt_storm``, ``top_rx_errors``, ``top_sched_cbs``, ``top_sched_gates``, ``top_sched_gcl_readback``, ``top_sched_hold``, ``top_sched_overrun``, ``top_sched_permit``, ``top_sched_priority``, ``top_sched_r1``, ``top_sched_s3``, ``top_sched_time_jump``, ``top_sched_time_swap``, ``top_stats``, ``top_stream_command_bounds``, ``top_stream_filter``, ``top_stream_gate``, ``top_stream_gate_all``, ``top_stream_gate_time_change``, ``top_stream_id``, ``top_stream_reset``, ``top_stream_table``, ``top_stream_verilator``, ``top_tc``, ``top_tc_preempt``, ``top_tc_rtag``, ``top_tc_s4``, ``top_tc_udp``, ``top_tc_verilator``, ``top_verilator_smoke`` and ``top_vlan``. The other 10 registered tests are not in it. A test can only add hits, so the figures are a lower bound of the whole target's.
 

@@ -69,7 +69,7 @@ Two targets are not met in this version, and doc/known_issues.rst gives each wit
 | Long frames after short frames held by their first bank, all eight ports (design review R6) | no frame lost for lack of a cell | 824 of 920 long frames admitted and 96 refused by the bank limit as the model predicts, none counted in `DROP_NO_BUFFER` | `make test-top_bank_admission` |
 | Reassembly drops right after express frames on every port, host at full rate | every request picked within the stated bound (26 cycles) | longest pick wait 15 cycles, at most two requests in a channel queue | `make test-top_reassembly_drops` |
 | Clock at the slow corner, default build, layout estimate of synthesis aimed at 96% of the period | 2,560 ps (390.625 MHz) | 2,428 ps; the least listed path keeps 31.1 ps and every reset path to a port 247.9 ps or more (doc/known_issues.rst, Clock margin at the slow corner) | `make synth` |
-| Line and branch coverage, from CI's own runs (the top-level tests, under Verilator) | at least 90% of the RTL's lines and of its branches | 98.5% of lines (6,611 of 6,710) and 96.9% of branches (2,678 of 2,764) over 76 tests, in the second two-core run of section Build and test | `make coverage` |
+| Line and branch coverage, from CI's own runs (the top-level tests, under Verilator) | at least 90% of the RTL's lines and of its branches | 99.0% of lines (6,712 of 6,783) and 97.9% of branches (2,729 of 2,788) over 83 tests, in the two-core run of section Build and test | `make coverage` |
 | Cover points of the test plan | every point hit | 60 of 60 hit by CI's runs | `make coverage` |
 | Invariants: every cell freed exactly once, frames of a class in order, a sequence number passed at most once within the recovery history, no bucket above its burst | proved at small sizes, each also asserted in every simulation | 21 proof jobs pass, every one unbounded (induction or property-directed reachability); assumptions and what is not proved in doc/known_issues.rst | `make formal` |
 | Mutant table, 70 deliberate test bugs drawn by script | each killed, proved equivalent or waived, at most two waived | 67 killed, 1 proved equivalent, 2 waived | `make mutants` |
@@ -211,27 +211,22 @@ Every test runs once in CI, with its assertions on, under the simulator that is 
 
 Every step runs its jobs in parallel on all cores, the longest first. When `test` is asked together with `formal`, the proof jobs join the test step's pool right after its longest runs, so that the long runs of every step overlap, and with `coverage` that step only reports. The three Verilator builds of the design compile one at a time, each with every core. Unit tests of one design and testbench share a build: a test that names another in `NAME_BUILD` runs that test's executable with its own plusargs (`NAME_ARGS`) and seed, and keeps its own log, and a lock lets one test compile the build while the others wait. The mutant step runs each row's unit test under the default simulator and takes its result on clean RTL from the test step when that ran on the same sources. Every result line of the pool gives the wall and processor time of its run, which `build/test/NAME.status` (`build/coverage/test/NAME.status` for a run under coverage) also holds.
 
-The CI must end within 120 minutes on a two-core machine. On this version the new top-level tests (`top_link_fault_discard`, `top_guard_band_permit`, `top_guard_band_preempt`, `top_desc_count`, `top_reset_one_cycle`, `top_tc_cut_ptp`, `top_frer_match_history`) and the longer egress unit tests add to the time, and the two-core run in the table below was still in its mutant step after 80 minutes, so whether it keeps the limit is not known. One clean-clone run of `.ci/run` with an empty HOME under `taskset -c 0,1`, on this version before the last changes of the egress block and its tests, took 38.4 minutes, while the other six cores ran layouts and simulations. It reported 219 passes and 3 known failures (`egress_third`, `egress_third_4p`, `egress_strip`, since taken off the list). A second such run, on this version with the read ahead behind short frames, the reduced egress and buffer tests and the pool and descriptor parameters, but before the deferred count arbiter's tree carried the cell and before the egress testbench refused unknown scenario names, took 42.6 minutes and 4,785 s of processor time, beside the same kind of load, and reported 224 passes and no failure. The first run's processor time by part:
+The CI must end within 120 minutes on a two-core machine. A run of `.ci/run` on a clean clone of this version with an empty HOME under `taskset -c 0,1` took 5,236 s (87.3 minutes) and 10,179 s of processor time, with simulations of the default simulator and a layout on the other six cores for part of it, and reported 230 passes, no failure and the one listed failure (`egress_seed21`, under the default simulator). Its processor time by part, as the result lines give it:
 
 | Part | Processor time |
 | --- | --- |
-| lint and synthesis lint | 110 s |
-| unit tests, default simulator, builds included | 869 s |
-| top-level tests, Verilator with coverage, the three builds included | 2,376 s |
-| proof jobs | 538 s |
-| coverage report and cover points | 26 s |
-| mutant rows | 299 s |
-| the whole command | 4,347 s |
+| lint, synthesis lint and elaboration | 151 s |
+| unit tests, default simulator, builds included | 1,556 s |
+| top-level tests, Verilator with coverage | 6,434 s |
+| proof jobs | 916 s |
+| coverage report and cover points | 35 s |
+| mutant rows | 518 s |
+| the whole command, with the Verilator builds of the design and the runs not itemized above | 10,179 s |
 
 | Command | Two cores (`taskset -c 0,1`) | Eight cores |
 | --- | --- | --- |
-| `.ci/run`, first run | 2,306 s (38.4 min), measured | not measured on an idle machine (aim: 30 minutes) |
-| `.ci/run`, second run | 2,554 s (42.6 min), measured | not measured on an idle machine (aim: 30 minutes) |
-| `.ci/run` on the version before the reset stages and the egress guard band, descriptor count and link-fault changes | not measured | 812 s (13.5 min), measured on an otherwise idle machine; 4,654 s of processor time, 224 passed, 0 failed, 98.5% of lines and 96.9% of branches, 60 of 60 cover points |
-| `.ci/run` on this version's RTL | started on a clean clone with an empty HOME, not finished: after 80 minutes lint, the 46 unit tests, the 21 proof jobs and the 83 top-level tests had run with 159 passes, no unlisted failure and the two listed failures (`egress_seed21`, `top_guard_band_preempt`), and the coverage step had reported 98.9% of lines (6,669 of 6,740) and 97.9% of branches (2,719 of 2,778) and 60 of 60 cover points, while the mutant rows were still running | not measured |
+| `.ci/run` on this version | 5,236 s (87.3 min), measured; 230 passed, 0 failed, 99.0% of lines (6,712 of 6,783), 97.9% of branches (2,729 of 2,788), 60 of 60 cover points | not measured on an idle machine (aim: 30 minutes) |
 
-`make regress` ran whole on the version of that two-core run, with four jobs on a shared machine: 113 of its 116 runs passed in 5,082 s of processor time, `egress_strip` and `egress_third` failed under Verilator as their list entries said, and `egress_third_4p` failed under Verilator, which its entry named for the default simulator alone. The three have passed under both simulators since the read ahead behind short frames and left the list. On the egress block of this version, `make regress` ran the egress, scheduler and buffer unit tests under Verilator (16 tests, each passing, and `egress` and `egress_4p` again after the deferred count arbiter's last change), and 24 top-level tests of the egress block ran under the default simulator on the read ahead before the pool and descriptor parameters and that change (`top_latency`, `top_line_rate`, `top_line_rate_rtag`, `top_min_line_rate_rtag`, `top_express_busy_banks`, `top_mm_preempt_delay`, `top_sched_permit`, `top_sched_s3`, `top_min_regression`, `top_max_regression`, `top_priority`, `top_sched_priority`, `top_link_fault`, `top_egress_reset`, `top_sched_hold`, `top_sched_gates`, `top_sched_cbs`, `top_sched_r1`, `top_min_egress_regression`, `top_max_egress_regression`, `top_reset_multicast`, `top_sched_gate_frame_end`, `top_mm_link`, `top_forwarding`), each passing. The other top-level tests have not run under the default simulator on this egress block.
-
-Before each test ran once, the command ran every test under both simulators and took 20,378 s of processor time on a loaded machine (5,820 s on an idle one), so two cores needed at least 170 minutes on the loaded machine. The default simulator's top-level runs were the largest part, at about four times the processor time of the same runs under Verilator, followed by the Verilator unit builds with coverage.
+`make regress` was not run whole on this version. Under the other simulator, 13 top-level tests ran on this version under the default simulator (`top_line_rate`, `top_line_rate_rtag`, `top_min_line_rate_rtag`, `top_latency`, `top_express_busy_banks`, `top_mm_preempt_delay`, `top_sched_permit`, `top_max_regression`, `top_stream_gate_all`, `top_guard_band_permit`, `top_guard_band_preempt`, `top_sched_gates`, `top_sched_time_swap`), each passing, and `make test-stream_gate` passed under Verilator. An earlier whole run of `make regress`, before the changes of the egress block, the stream filters and gates and the guard band, passed 113 of its 116 runs, and the three that failed have passed under both simulators since.
 
 Which tool runs each step, and the tool versions, are in tools/README.rst.
