@@ -6,6 +6,7 @@
 
 #include "bench.h"
 #include "frame_builder.h"
+#include "top_frames.h"
 #include "top_tests.h"
 
 namespace nt {
@@ -19,23 +20,6 @@ constexpr int64_t US = 1000;
 constexpr int64_t SECOND = 1000000000;
 
 uint64_t next_payload_id = 0xB000000;
-
-GmiiFrame line_frame(const std::vector<uint8_t> &data, int gap = AVERAGE_GAP) {
-  GmiiFrame frame;
-  frame.data = data;
-  frame.gap = gap;
-  return frame;
-}
-
-std::vector<uint8_t> unicast(int from, int to, int stored_length) {
-  return udp_frame(station_mac(to), station_mac(from), stored_length, next_payload_id++);
-}
-
-// tagged in VID 1 with priority `pcp`
-std::vector<uint8_t> priority_frame(int from, int to, int stored_length, int pcp) {
-  return udp_frame(station_mac(to), station_mac(from), stored_length, next_payload_id++,
-                   {VlanTag{TPID_CTAG, pcp, 0, 1}});
-}
 
 int line_cycles(int stored_length) {
   return (stored_length + FCS_BYTES + LINE_EXTRA_BYTES + 7) / 8;
@@ -167,7 +151,7 @@ void send_for(Bench &bench, const std::vector<int> &senders, int to, uint64_t cy
     uint64_t busy = 0;
     while (busy < cycles) {
       int stored = length(bench.random);
-      bench.send(from, line_frame(unicast(from, to, stored)));
+      bench.send(from, line_frame(unicast(from, to, stored + FCS_BYTES, next_payload_id)));
       busy += static_cast<uint64_t>(line_cycles(stored));
     }
   }
@@ -189,7 +173,7 @@ void test_link_fault_discard(Bench &bench) {
   PortFigures before = port_figures(bench, port);
   for (int k = 0; k < 20; k++) {
     int from = senders[static_cast<size_t>(k) % senders.size()];
-    bench.send(from, line_frame(unicast(from, port, 128 - FCS_BYTES)));
+    bench.send(from, line_frame(unicast(from, port, 128, next_payload_id)));
   }
   bench.run(80);
   uint64_t limit = bench.cycle + 2000;
@@ -227,7 +211,7 @@ void test_link_fault_discard(Bench &bench) {
   // the port passes frames again
   for (int k = 0; k < 12; k++) {
     int from = senders[static_cast<size_t>(k) % senders.size()];
-    bench.send(from, line_frame(unicast(from, port, 200)));
+    bench.send(from, line_frame(unicast(from, port, 200 + FCS_BYTES, next_payload_id)));
   }
   bench.on_tick = nullptr;
   bench.finish(DRAIN_LIMIT);
@@ -408,10 +392,10 @@ GatedTrial gated_trial(Bench &bench, int port, int head_class, int behind_class,
   trial.length = length;
   uint64_t close = next_open(bench, port, head_class, bench.cycle, false);
   while (bench.cycle < close) bench.tick();
-  trial.head = bench.send(0, line_frame(priority_frame(0, port, length, head_class)));
+  trial.head = bench.send(0, line_frame(priority_frame(0, port, length + FCS_BYTES, head_class, next_payload_id)));
   if (with_behind) {
     bench.run(static_cast<uint64_t>(line_cycles(length)));
-    trial.behind = bench.send(1, line_frame(priority_frame(1, port, 60, behind_class)));
+    trial.behind = bench.send(1, line_frame(priority_frame(1, port, 60 + FCS_BYTES, behind_class, next_payload_id)));
   }
   run_openings(bench, port, trial, bench.cycle, OPENINGS);
   return trial;
@@ -570,7 +554,8 @@ std::vector<MmFragment> load_fragments(const Bench &bench, int port, uint64_t st
 // cycles from the send of a preemptable frame of LOAD_LENGTH bytes to its start on the idle line
 uint64_t load_latency(Bench &bench, int port) {
   uint64_t sent = bench.cycle;
-  uint64_t id = bench.send(1, line_frame(priority_frame(1, port, LOAD_LENGTH, PREEMPTABLE_CLASS)));
+  uint64_t id = bench.send(1, line_frame(
+      priority_frame(1, port, LOAD_LENGTH + FCS_BYTES, PREEMPTABLE_CLASS, next_payload_id)));
   bench.settle(DRAIN_LIMIT);
   const Delivery *delivery = bench.delivery(id);
   if (!delivery) bench.fatal("the preemptable calibration frame was not sent");
@@ -586,11 +571,12 @@ GatedTrial load_trial(Bench &bench, int port, int length, int offset, uint64_t l
   uint64_t close = next_open(bench, port, EXPRESS_CLASS, bench.cycle, false);
   while (bench.cycle < close) bench.tick();
   uint64_t opening = next_open(bench, port, EXPRESS_CLASS, close, true);
-  trial.head = bench.send(0, line_frame(priority_frame(0, port, length, EXPRESS_CLASS)));
+  trial.head = bench.send(0, line_frame(priority_frame(0, port, length + FCS_BYTES, EXPRESS_CLASS, next_payload_id)));
   uint64_t send_at = opening - static_cast<uint64_t>(offset) - latency;
   if (send_at < bench.cycle) bench.fatal("offset " + std::to_string(offset) + " does not fit the closed interval");
   while (bench.cycle < send_at) bench.tick();
-  trial.load = bench.send(1, line_frame(priority_frame(1, port, LOAD_LENGTH, PREEMPTABLE_CLASS)));
+  trial.load = bench.send(1, line_frame(
+      priority_frame(1, port, LOAD_LENGTH + FCS_BYTES, PREEMPTABLE_CLASS, next_payload_id)));
   run_openings(bench, port, trial, close, LOAD_OPENINGS);
   return trial;
 }
@@ -703,7 +689,8 @@ void guard_band_preempt(Bench &bench) {
     std::string title = "class 7 express head of 848 bytes under preemptable load, round " + std::to_string(round);
     for (int k = 0; k < 7; k++)
       for (int from : {1, 2})
-        bench.send(from, line_frame(priority_frame(from, port, load_length(bench.random), PREEMPTABLE_CLASS)));
+        bench.send(from, line_frame(
+            priority_frame(from, port, load_length(bench.random) + FCS_BYTES, PREEMPTABLE_CLASS, next_payload_id)));
     bench.run(static_cast<uint64_t>(skew(bench.random)));
     GatedTrial trial = gated_trial(bench, port, EXPRESS_CLASS, 0, 848, false);
     printf("%s: %s, %s\n", title.c_str(), window_text(trial.windows.front()).c_str(),
@@ -759,7 +746,7 @@ void test_desc_count(Bench &bench) {
     size_t delivered_before = bench.deliveries.size();
     for (int k = 0; k < FILL_FRAMES; k++) {
       int from = senders[static_cast<size_t>(k) % senders.size()];
-      bench.send(from, line_frame(unicast(from, port, length(bench.random))));
+      bench.send(from, line_frame(unicast(from, port, length(bench.random) + FCS_BYTES, next_payload_id)));
     }
     wait_picked(bench);
 
