@@ -112,7 +112,7 @@ Reset and initialization
 
 One cycle of ``rst_n`` low is a complete reset. The first cycle after reset is cycle n + 2 of the rising edge, and every figure in this reference that counts from reset counts from that cycle. In the two cycles after ``rst_n`` falls the ports work as before, and what they accept is lost with the reset.
 
-While the units are in reset every control register takes its reset value, every 25GMII transmit lane carries idle (``0x07`` with its control bit set), ``s_axis_tready`` and ``m_axis_tvalid`` are low and the management port accepts nothing. No port accepts a transfer from the cycle in which the units enter reset until the first cycle after reset.
+While the units are in reset every control register takes its reset value, every 25GMII transmit lane carries idle (``0x07`` with its control bit set) from the cycle after the units enter reset until the first cycle after reset, ``s_axis_tready`` and ``m_axis_tvalid`` are low and the management port accepts nothing. No port accepts a transfer from the cycle in which the units enter reset until the first cycle after reset.
 
 After reset, the block clears the RAMs whose contents matter (table valid bits, multicast read counts, counters, free lists). The tables, the multicast read counts and the counter families are cleared one row of every register file tile a cycle, so each of those clears takes 128 cycles at any depth (129 for the VLAN table, which then writes VID 1). The recovery and sequence generation functions, the port counters and the gate lists are cleared one entry a cycle. Initialization ends when the longest clear ends. ``STATUS.INIT_DONE`` is set at that point, which is at most ``INIT_CYCLES`` cycles after the first cycle after reset.
 
@@ -134,7 +134,7 @@ After reset, the block clears the RAMs whose contents matter (table valid bits, 
 
 The top-level tests read ``INIT_DONE`` set 512 to 517 cycles after reset in the default build (``make test-top_reset``, ``test-top_latency``, ``test-top_egress_reset``, ``test-top_reset_multicast`` and ``test-top_stats``), 513 in the four-port build (``make test-top_min_regression``) and 515 in the build of 8,192 streams (``make test-top_max_regression``), so each figure leaves a margin of at least 11 cycles.
 
-Until initialization ends, 25GMII receive ignores the line up to the first start character that follows the end of initialization, ``s_axis_tready`` stays low, and table commands wait. The management port accepts register transfers from the first cycle after reset ends, and reads of counters return zero during initialization. A frame being transmitted when the units enter reset is cut off, and the line goes to idle in the next cycle.
+Until initialization ends, 25GMII receive ignores the line up to the first start character that follows the end of initialization, ``s_axis_tready`` stays low, and table commands wait. The management port accepts register transfers from the first cycle after reset ends, and reads of counters return zero during initialization.
 
 Clock and time
 ==============

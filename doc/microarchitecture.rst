@@ -65,7 +65,7 @@ The pipeline asks once for every frame it will enqueue if admitted, and never fo
 Descriptor availability
 -----------------------
 
-``desc_avail[q]`` is high while port q has at least four free descriptors, which covers the enqueues still in flight.
+``desc_avail[q]`` is high while port q has two or more free descriptors with an enqueue to q in the cycle, or one or more without.
 
 Enqueue (``nt_enq_if``)
 -----------------------

@@ -98,7 +98,7 @@ The preemptable MAC may hold the line when, at the pick in cycle ``t``, either o
 
 The hold is in effect while ``hold_request`` is asserted and preemption is active. A frame that has not started, or that has been cut, cannot take the line while it lasts. Without the preemptable MAC holding the line, and for a preemptable class, the rule is ``S(L) <= G - t`` alone.
 
-A window is sized for a frame from ``S(L)``. A gate event takes effect up to 2 ns after its instant, so a frame of length ``L`` that waits while its gate opens, with its MAC idle, is sent in a window of ``W`` ns (from the opening to the close ``G``) when ``D(L) + 20 <= W``. In a window of 300 ns, frames of up to 852 bytes are sent, and longer frames are not picked. An express frame picked while the preemptable MAC may hold the line is picked a cycle after the opening at the earliest and needs ``D(L) + 23 + P <= W``, so with ``ADD_FRAG_SIZE`` 0 frames of up to 696 bytes are sent in a window of 300 ns.
+A window is sized for a frame from ``S(L)``. A gate event takes effect up to 2 ns after its instant, so a frame of length ``L`` that waits while its gate opens, with its MAC idle, is sent in a window of ``W`` ns (from the opening to the close ``G``) when ``D(L) + 20 <= W``. In a window of 300 ns, frames of up to 852 bytes are sent, frames of 853 to 858 bytes only at an opening whose first cycle leaves at least ``S(L)``, and longer frames are not picked. An express frame picked while the preemptable MAC may hold the line is picked a cycle after the opening at the earliest and needs ``D(L) + 23 + P <= W``, so with ``ADD_FRAG_SIZE`` 0 frames of up to 696 bytes are sent in a window of 300 ns.
 
 ``G`` is the earliest of three times:
 
