@@ -227,6 +227,6 @@ The CI must end within 120 minutes on a two-core machine. A run of `.ci/run` on 
 | --- | --- | --- |
 | `.ci/run` on this version | 5,236 s (87.3 min), measured; 230 passed, 0 failed, 99.0% of lines (6,712 of 6,783), 97.9% of branches (2,729 of 2,788), 60 of 60 cover points | not measured on an idle machine (aim: 30 minutes) |
 
-`make regress` was not run whole on this version. Under the other simulator, 13 top-level tests ran on this version under the default simulator (`top_line_rate`, `top_line_rate_rtag`, `top_min_line_rate_rtag`, `top_latency`, `top_express_busy_banks`, `top_mm_preempt_delay`, `top_sched_permit`, `top_max_regression`, `top_stream_gate_all`, `top_guard_band_permit`, `top_guard_band_preempt`, `top_sched_gates`, `top_sched_time_swap`), each passing, and `make test-stream_gate` passed under Verilator. An earlier whole run of `make regress`, before the changes of the egress block, the stream filters and gates and the guard band, passed 113 of its 116 runs, and the three that failed have passed under both simulators since.
+`make regress` was not run whole on this version. The 13 top-level tests that section Measured results names ran on this version under the default simulator, each passing, and `make test-stream_gate` passed under Verilator. An earlier whole run of `make regress`, before the changes of the egress block, the stream filters and gates and the guard band, passed 113 of its 116 runs, and the three that failed have passed under both simulators since.
 
 Which tool runs each step, and the tool versions, are in tools/README.rst.
