@@ -48,7 +48,7 @@ Weaknesses
    * - Reduced buffer pool
      - ``POOL_CELLS`` of ``nt_buffer`` below ``TOTAL_CELLS`` is built by the layout, which synthesizes it with 4,096 cells at four ports, and ``make test-buffer4_pool`` runs the buffer testbench on that build, with the scenarios' cell figures divided by 16 (unit document Shared buffer manager, section Verification). Other pool sizes, the eight-port build with a reduced pool and the stripe scenario at a reduced pool are not simulated, and no top-level test or proof job takes a reduced pool.
    * - One-port RAM wrapper
-     - ``nt_ram_1rw`` has no mapping to the PDK's one-port macros and keeps its array in registers at any size. No unit instantiates it.
+     - ``nt_ram_1rw`` has no mapping to the PDK's one-port macros and keeps its array in registers at any size. No unit instantiates it, so no top-level test or proof job reaches it; it is checked alone at its ports by ``make test-ram_1rw`` and ``make test-ram_1rw_two`` (microarchitecture, section One-port RAM).
    * - Run time of the per-stream bound tests
      - On a shared machine under the default simulator ``top_stream_command_bounds`` (111,184 cycles) took 386 seconds, ``top_stream_gate_time_change`` (89,694 cycles) 399 seconds and ``top_frer_family_copy`` (47,481 cycles) 289 seconds, and ``top_min_stream_stash`` (211,816 cycles on the minimum build) 258 seconds of processor time, past the two minutes that most top-level tests keep to. The loaded windows are short (15,528 cycles of commands, about 6,000 cycles of copies), and most of the time goes to filling the table to 87%, to writing the 512 recovery functions to setting up and reading back 256 gates, and in the stash test to the 7,300 table commands of the churn.
    * - Start slot of a timed table command

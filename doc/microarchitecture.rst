@@ -149,7 +149,9 @@ Time
 One-port RAM (``nt_ram_1rw``)
 -----------------------------
 
-``nt_ram_1rw`` has one port. With ``enable`` high and ``write`` low it returns the addressed word on ``read_data`` in the next cycle, and with both high it stores ``write_data`` and leaves ``read_data`` as it was.
+``nt_ram_1rw`` has one port. With ``enable`` high and ``write`` low it returns the addressed word on ``read_data`` in the next cycle, and with both high it stores ``write_data`` and leaves ``read_data`` as it was. With ``enable`` low it stores nothing and leaves ``read_data`` as it was, whatever ``write`` is.
+
+``make test-ram_1rw`` (100 entries of 37 bits) and ``make test-ram_1rw_two`` (two entries of one bit) check these rules at its ports against a model of the entries written: cycles with ``enable`` low before any write, a write of every entry, every entry read back in order and again in reverse, each just after a disabled write of its inverse, 20,000 cycles of random writes, reads and disabled cycles that often keep the address of the cycle before, and every entry read back at the end. Every read of a written entry is compared in the next cycle, and ``read_data`` is compared with its value of the cycle before after every write and every disabled cycle.
 
 Protocol rules from the models
 ==============================

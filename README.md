@@ -31,7 +31,7 @@ doc/known_issues.rst lists every known weakness.
 
 ## Release 1.0
 
-Release 1.0 holds every feature above in RTL, each with its unit tests and with top-level tests against the reference model, in the default build (eight ports), the minimum build (four ports) and the maximum build. The CI command of section Build and test checks the release on every run: lint and synthesis lint of the three builds, 46 unit tests under the default simulator and 83 top-level tests under Verilator with line, branch and cover point coverage, each test run once, 21 proof jobs of the invariants and the bounds, and 70 mutant rows. The same tests under the other simulator (`make regress`), synthesis (`make synth`), the layout of each unit (`make pnr`, `make pnr-eq`), the netlist checks (`make netlist-test`, `make netlist-xstart`), the protocol models (`make model`) and the equivalence proofs of surviving mutants (`make mutant-proofs`) run outside CI, because they take hours or need the layout flow, and their last figures are in the sections below.
+Release 1.0 holds every feature above in RTL, each with its unit tests and with top-level tests against the reference model, in the default build (eight ports), the minimum build (four ports) and the maximum build. The CI command of section Build and test checks the release on every run: lint and synthesis lint of the three builds, 48 unit tests under the default simulator and 83 top-level tests under Verilator with line, branch and cover point coverage, each test run once, 21 proof jobs of the invariants and the bounds, and 74 mutant rows. The same tests under the other simulator (`make regress`), synthesis (`make synth`), the layout of each unit (`make pnr`, `make pnr-eq`), the netlist checks (`make netlist-test`, `make netlist-xstart`), the protocol models (`make model`) and the equivalence proofs of surviving mutants (`make mutant-proofs`) run outside CI, because they take hours or need the layout flow, and their last figures are in the sections below.
 
 Two targets are not met in this version, and doc/known_issues.rst gives each with its best figure: the layout of six units against the port delay budget after two runs each (setup missed at WC by 5.3 to 303.6 ps in four of them and hold at BC by 1.7 to 65.9 ps on outputs in four, every one routing clean and proved equal), and the layout of the whole egress block (277 router violations in its one run, before the budget). The synthesis estimate of the default build meets the clock at the slow corner (2,428 ps against 2,560 ps). The other entries of that list are limits of the design or of its verification, each with its reason.
 
@@ -72,7 +72,7 @@ Two targets are not met in this version, and doc/known_issues.rst gives each wit
 | Line and branch coverage, from CI's own runs (the top-level tests, under Verilator) | at least 90% of the RTL's lines and of its branches | 99.0% of lines (6,712 of 6,783) and 97.9% of branches (2,729 of 2,788) over 83 tests, in the two-core run of section Build and test | `make coverage` |
 | Cover points of the test plan | every point hit | 60 of 60 hit by CI's runs | `make coverage` |
 | Invariants: every cell freed exactly once, frames of a class in order, a sequence number passed at most once within the recovery history, no bucket above its burst | proved at small sizes, each also asserted in every simulation | 21 proof jobs pass, every one unbounded (induction or property-directed reachability); assumptions and what is not proved in doc/known_issues.rst | `make formal` |
-| Mutant table, 70 deliberate test bugs drawn by script | each killed, proved equivalent or waived, at most two waived | 67 killed, 1 proved equivalent, 2 waived | `make mutants` |
+| Mutant table, 74 deliberate test bugs drawn by script | each killed, proved equivalent or waived, at most two waived | 71 killed, 1 proved equivalent, 2 waived | `make mutants` |
 
 The synthesis figure is from this version, with the reset registered at the pin and for each unit and every equal register of the bridge kept apart so that those reset registers stay apart (2,305,917 cells and 476,549 registers). Synthesis buffers no net of many loads and leaves that to layout, and the estimate counts such buffers as built. Every unit and egress part was laid out against the port delay budget of section Layout, the six that missed on their first run twice, and six of them miss (section Layout).
 
@@ -205,7 +205,7 @@ The test command is:
 make lint test elab coverage formal mutants
 ```
 
-`.ci/run` installs the packages it needs (tshark, zlib, lcov and scapy) and runs that command: lint and synthesis lint of three builds, the tests, the coverage report of their runs, 21 proof jobs and 70 mutant rows. It closes with the wall and processor time of the command and the count of checks that passed and failed. `CI_STEPS` replaces the list of steps for a run by hand. Tests that fail for a reason listed in doc/known_issues.rst are named in `dv/known_failures.txt` and reported apart without failing the run.
+`.ci/run` installs the packages it needs (tshark, zlib, lcov and scapy) and runs that command: lint and synthesis lint of three builds, the tests, the coverage report of their runs, 21 proof jobs and 74 mutant rows. It closes with the wall and processor time of the command and the count of checks that passed and failed. `CI_STEPS` replaces the list of steps for a run by hand. Tests that fail for a reason listed in doc/known_issues.rst are named in `dv/known_failures.txt` and reported apart without failing the run.
 
 Every test runs once in CI, with its assertions on, under the simulator that is cheaper for it (dv/ci_sim.mk). The unit tests run under the default simulator, which builds a unit testbench in seconds where Verilator with coverage takes up to minutes. The top-level tests run under Verilator with line, branch and cover point coverage, because they share three builds of the design and run about four times faster there, and the coverage step reports from their data. The unit tests add no coverage data, and the coverage target and every cover point are met by the top-level tests alone. `make regress` runs every test under the other simulator (the unit tests under Verilator and the top-level tests under the default simulator), with the same list of known failures, and is run outside CI. The four tests of the Verilator check build (`top_random_init`, `top_verilator_smoke`, `top_stream_verilator`, `top_tc_verilator`) exist to run the default build under Verilator and have no run there. `make test SIM=sim2` or `SIM=verilator` runs every test under one simulator. Outside CI, `make model` runs the protocol models, `make synth` the synthesis, `make pnr` and `make pnr-eq` the layout of each unit and its equivalence check, and `make netlist-test` and `make netlist-xstart` the netlist checks.
 
