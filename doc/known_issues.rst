@@ -28,7 +28,7 @@ Weaknesses
    * - Clock margin at the slow corner
      - ``make synth`` estimates the layout of the default build at 2,428 ps against 2,560 ps (2,305,917 cells, 476,549 registers), with its latest path from the register file's counter request index into the statistics. Synthesis aims at 96% of the period (tools/README.rst), and the slacks of the listed paths are against the period. The least of them keep 31.1 ps (a gate list's admin window into the scheduler's register read), 90.2 ps (the read counts' ``clear_done``) and 95.2 ps (``step_next`` into a gate list's next cycle close), and every other listed path keeps more than 98 ps. The reset paths from the unit reset registers to the ports keep 247.9 ps or more (``s_axil_arready``). Three runs of nearly the same design have put different paths 30 to 45 ps apart, so a margin under about 50 ps is not firm. The nets of many loads, the unit resets among them, are left unbuffered by synthesis, which counts their buffers as built, so their timing rests on the estimate and on each unit's layout. Units flattened into the top (the stream filters and gates, the recovery functions and the meters) show only when they hold one of the top's listed paths. The synthesis of the whole design takes more than 11 GB of memory.
    * - Coverage measure
-     - ``make coverage`` reports from CI's own runs, in which only the top-level tests run under Verilator, so the unit tests add no coverage data. It reached 99.0% of the RTL's lines (6,712 of 6,783) and 97.9% of its branches (2,729 of 2,788) over the 83 top-level tests, against 90% of each, and hit all 60 cover points (the ``.ci/run`` under ``taskset -c 0,1`` of the README, section Build and test), leaving 59 arms untaken. The earlier count over every unit and top-level test (99.7% and 99.4%, on the release before this one) left 16 arms untaken, so most of the arms that CI's runs leave untaken are taken only by unit tests. A branch is every arm of an if, an else-if chain, a case and a conditional operator, counted once for its place in the source. Seven arms begin with a ``return``, which Verilator 5.052 never counts, so they stay missed whatever the tests do (``reduce_step``, ``charged`` and ``family_rows``). The test plan lists the untaken arms by file.
+     - ``make coverage`` reports from CI's own runs, in which only the top-level tests run under Verilator, so the unit tests add no coverage data. It reached 99.0% of the RTL's lines (6,711 of 6,782) and 97.9% of its branches (2,729 of 2,788) over the 83 top-level tests, against 90% of each, and hit all 60 cover points (the ``.ci/run`` under ``taskset -c 0,1`` of the README, section Build and test), leaving 59 arms untaken. The earlier count over every unit and top-level test (99.7% and 99.4%, on the release before this one) left 16 arms untaken, so most of the arms that CI's runs leave untaken are taken only by unit tests. A branch is every arm of an if, an else-if chain, a case and a conditional operator, counted once for its place in the source. Seven arms begin with a ``return``, which Verilator 5.052 never counts, so they stay missed whatever the tests do (``reduce_step``, ``charged`` and ``family_rows``). The test plan lists the untaken arms by file.
    * - Unknown values accepted by the layout equivalence check
      - The equivalence check of a routed unit lets an output or net that the reference's findings name as unknown take any value. In ``make pnr-eq-ingress`` these are the request outputs of channels 9 to 16, which the ingress laid out alone leaves undriven because the request interface takes its default size of 17 channels at four ports. A check of a copy of the routed netlist limited to the 9 driven channels showed every driven output equal under the strict rule, and that check is not a make target. In ``make pnr-eq-streamid`` it is the read one entry past the end of the cuckoo path in ``nt_stream_id_path`` (``move_dest``), whose value the select on the last index discards in every state the path reaches, by a reading of the RTL, not by a proof. Under the strict rule the check of the routed stream identification had no answer at a budget of 900 seconds, also for the layout of this version. The host port and the port have ``unique case`` statements whose unlisted values the reference leaves unknown, so ``make pnr-eq-host`` and ``make pnr-eq-port`` take the same rule. Copies of those two checks under the strict rule, which are not make targets, proved the host port's routed netlist and the port's before it gave its preemption state to the egress block equal, and were not run on the port's present layout. In ``make pnr-eq-buffer`` the unknowns are the outputs of lines 9 to 16 and of banks 2 and 3, which the four-port buffer laid out alone leaves undriven because its interfaces take their default sizes, and the read of a line's three-entry bank queue at the fourth value of its pointer, which the pointer never takes after reset, by a reading of the RTL. No strict check of the buffer was run. In ``make pnr-eq-filter`` it is the read of the 9-entry ``no_match_drop`` by a 4-bit index, by a register read address in ``nt_filter_gate`` and by a frame's port in ``nt_stream_filter``, which synthesis flags as able to pass the end. Only mapped register addresses and ports 0 to 8 reach it, by a reading of the RTL, not by a proof, and the routed filter was not checked under the strict rule. In ``make pnr-eq-egress_queue`` it is an ``x`` constant in ``nt_egress_queue`` that the check printed, which was not examined further. In ``make pnr-eq-egress`` it is the reads that synthesis flags as able to pass the end of ``credit`` in ``nt_sched_regs`` and of the operands of ``nt_gate_start``'s bit-serial steps, which were not checked further.
    * - Port delays of the unit layouts

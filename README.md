@@ -69,7 +69,7 @@ Two targets are not met in this version, and doc/known_issues.rst gives each wit
 | Long frames after short frames held by their first bank, all eight ports (design review R6) | no frame lost for lack of a cell | 824 of 920 long frames admitted and 96 refused by the bank limit as the model predicts, none counted in `DROP_NO_BUFFER` | `make test-top_bank_admission` |
 | Reassembly drops right after express frames on every port, host at full rate | every request picked within the stated bound (26 cycles) | longest pick wait 15 cycles, at most two requests in a channel queue | `make test-top_reassembly_drops` |
 | Clock at the slow corner, default build, layout estimate of synthesis aimed at 96% of the period | 2,560 ps (390.625 MHz) | 2,428 ps; the least listed path keeps 31.1 ps and every reset path to a port 247.9 ps or more (doc/known_issues.rst, Clock margin at the slow corner) | `make synth` |
-| Line and branch coverage, from CI's own runs (the top-level tests, under Verilator) | at least 90% of the RTL's lines and of its branches | 99.0% of lines (6,712 of 6,783) and 97.9% of branches (2,729 of 2,788) over 83 tests, in the two-core run of section Build and test | `make coverage` |
+| Line and branch coverage, from CI's own runs (the top-level tests, under Verilator) | at least 90% of the RTL's lines and of its branches | 99.0% of lines (6,711 of 6,782) and 97.9% of branches (2,729 of 2,788) over 83 tests, in the two-core run of section Build and test | `make coverage` |
 | Cover points of the test plan | every point hit | 60 of 60 hit by CI's runs | `make coverage` |
 | Invariants: every cell freed exactly once, frames of a class in order, a sequence number passed at most once within the recovery history, no bucket above its burst | proved at small sizes, each also asserted in every simulation | 21 proof jobs pass, every one unbounded (induction or property-directed reachability); assumptions and what is not proved in doc/known_issues.rst | `make formal` |
 | Mutant table, 74 deliberate test bugs drawn by script | each killed, proved equivalent or waived, at most two waived | 71 killed, 1 proved equivalent, 2 waived | `make mutants` |
@@ -211,22 +211,22 @@ Every test runs once in CI, with its assertions on, under the simulator that is 
 
 Every step runs its jobs in parallel on all cores, the longest first. When `test` is asked together with `formal`, the proof jobs join the test step's pool right after its longest runs, so that the long runs of every step overlap, and with `coverage` that step only reports. The three Verilator builds of the design compile one at a time, each with every core. Unit tests of one design and testbench share a build: a test that names another in `NAME_BUILD` runs that test's executable with its own plusargs (`NAME_ARGS`) and seed, and keeps its own log, and a lock lets one test compile the build while the others wait. The mutant step runs each row's unit test under the default simulator and takes its result on clean RTL from the test step when that ran on the same sources. Every result line of the pool gives the wall and processor time of its run, which `build/test/NAME.status` (`build/coverage/test/NAME.status` for a run under coverage) also holds.
 
-The CI must end within 120 minutes on a two-core machine. A run of `.ci/run` on a clean clone of this version with an empty HOME under `taskset -c 0,1` took 5,236 s (87.3 minutes) and 10,179 s of processor time, with simulations of the default simulator and a layout on the other six cores for part of it, and reported 230 passes, no failure and the one listed failure (`egress_seed21`, under the default simulator). Its processor time by part, as the result lines give it:
+The CI must end within 120 minutes on a two-core machine. A run of `.ci/run` on a clean clone of this version with an empty HOME under `taskset -c 0,1` took 2,741 s (45.7 minutes; the make command 2,727 s and 5,302 s of processor time), on a machine that ran nothing else meanwhile, and reported 236 passes, no failure and the one listed failure (`egress_seed21`, under the default simulator). Its processor time by part, as the result lines give it:
 
 | Part | Processor time |
 | --- | --- |
-| lint, synthesis lint and elaboration | 151 s |
-| unit tests, default simulator, builds included | 1,556 s |
-| top-level tests, Verilator with coverage | 6,434 s |
-| proof jobs | 916 s |
-| coverage report and cover points | 35 s |
-| mutant rows | 518 s |
-| the whole command, with the Verilator builds of the design and the runs not itemized above | 10,179 s |
+| lint, synthesis lint and elaboration | 116 s |
+| unit tests, default simulator, builds included, less the listed failure, whose line gives no time | 972 s |
+| top-level tests, Verilator with coverage | 2,834 s |
+| proof jobs | 605 s |
+| coverage report and cover points | 34 s |
+| mutant rows | 358 s |
+| the whole command, with the Verilator builds of the design and the runs not itemized above | 5,302 s |
 
 | Command | Two cores (`taskset -c 0,1`) | Eight cores |
 | --- | --- | --- |
-| `.ci/run` on this version | 5,236 s (87.3 min), measured; 230 passed, 0 failed, 99.0% of lines (6,712 of 6,783), 97.9% of branches (2,729 of 2,788), 60 of 60 cover points | not measured on an idle machine (aim: 30 minutes) |
+| `.ci/run` on this version | 2,741 s (45.7 min), measured; 236 passed, 0 failed, 99.0% of lines (6,711 of 6,782), 97.9% of branches (2,729 of 2,788), 60 of 60 cover points | not measured on an idle machine (aim: 30 minutes) |
 
-`make regress` was not run whole on this version. The 13 top-level tests that section Measured results names ran on this version under the default simulator, each passing, and `make test-stream_gate` passed under Verilator. An earlier whole run of `make regress`, before the changes of the egress block, the stream filters and gates and the guard band, passed 113 of its 116 runs, and the three that failed have passed under both simulators since.
+`make regress` was not run whole on this version. The 13 top-level tests that section Measured results names ran on this version under the default simulator, each passing, and `make test-stream_gate`, `make test-ram_1rw` and `make test-ram_1rw_two` passed under Verilator. An earlier whole run of `make regress`, before the changes of the egress block, the stream filters and gates and the guard band, passed 113 of its 116 runs, and the three that failed have passed under both simulators since.
 
 Which tool runs each step, and the tool versions, are in tools/README.rst.
