@@ -108,7 +108,7 @@ module tb_nt_ram_1rw;
     // writes, reads and disabled cycles at random, the address of the cycle before often again
     for (int step = 0; step < RANDOM_CYCLES; step++) begin
       int address;
-      address = ($urandom_range(3) == 0) ? int'(addr) % DEPTH : $urandom_range(DEPTH - 1);
+      address = ($urandom_range(3) == 0) ? int'(addr) : $urandom_range(DEPTH - 1);
       cycle($urandom_range(3) != 0, $urandom_range(1) == 1, address, random_data());
     end
 
