@@ -173,11 +173,13 @@ synth:
 
 # layout of every unit at the sizes of syn/pnr/units.mk, one unit at a time (PNR_UNITS=name.. for a
 # subset); each unit is synthesized, placed and routed by the flow scripts, and its reports are read
-# even when the flow stops, so a unit's DRC count shows
+# even when the flow stops, so a unit's DRC count shows. The flow scripts name some outputs of a stage
+# only as files that its script writes, so their make runs one job at a time; make -j then lays out
+# several units at once.
 include syn/pnr/units.mk
 PNR_BUILD = $(TEST_BUILD)/pnr
 PNR_CORES ?= 4
-pnr_flow = $(MAKE) --no-keep-going --no-print-directory -f $(FLOW_HOME)/Makefile \
+pnr_flow = $(MAKE) -j1 --no-keep-going --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath syn/pnr/config.mk) PNR_UNIT=$(1) WORK_HOME=$(abspath $(PNR_BUILD)/$(1)) \
   PNR_NETLIST=$(abspath $(PNR_BUILD)/$(1)/$(PNR_TOP_$(1)).v) OPENROAD_EXE=$(PNR_OPENROAD) NUM_CORES=$(PNR_CORES)
 
