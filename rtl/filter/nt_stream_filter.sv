@@ -81,9 +81,15 @@ module nt_stream_filter
       cmd_op <= cmd.op;
       cmd_index <= cmd.index;
       cmd_data <= cmd.data[3:0];
-      cmd_bad <= !(cmd.op inside {TBL_OP_READ, TBL_OP_WRITE}) ||
-          cmd.index >= 16'(FILTER_COUNT) ||
-          (cmd.op == TBL_OP_WRITE && {1'b0, cmd.data[2][METER_W-1:0]} >= (METER_W + 1)'(METER_COUNT));
+    end
+  end
+
+  // checked a cycle after capture, so the command inputs reach registers alone
+  always_ff @(posedge clk) begin
+    if (cmd_stage[0]) begin
+      cmd_bad <= !(cmd_op inside {TBL_OP_READ, TBL_OP_WRITE}) ||
+          cmd_index >= 16'(FILTER_COUNT) ||
+          (cmd_op == TBL_OP_WRITE && {1'b0, cmd_data[2][METER_W-1:0]} >= (METER_W + 1)'(METER_COUNT));
     end
   end
 
