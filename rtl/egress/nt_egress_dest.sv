@@ -275,14 +275,6 @@ module nt_egress_dest
     end
 
     // a gate that closes on a frame of its class still on the wire
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        gate_was_open <= '1;
-      end else begin
-        gate_was_open <= gate.open;
-      end
-    end
-
     always_comb begin
       sending_classes = '0;
       for (int m = 0; m < 2; m++) begin
@@ -292,7 +284,17 @@ module nt_egress_dest
       end
     end
 
-    assign tx_overrun = |(gate_was_open & ~gate.open & sending_classes);
+    // The event leaves from a register, a cycle after the close, because the beats come from the
+    // channels in the same cycle and the event goes on to the counters.
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        gate_was_open <= '1;
+        tx_overrun <= 1'b0;
+      end else begin
+        gate_was_open <= gate.open;
+        tx_overrun <= |(gate_was_open & ~gate.open & sending_classes);
+      end
+    end
   end
 
   nt_sched #(
