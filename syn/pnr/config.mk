@@ -31,6 +31,9 @@ export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))port_hold.tcl
 export PNR_SETUP_MARGIN = $(or $(PNR_SETUP_MARGIN_$(PNR_UNIT)),0)
 export PNR_HOLD_BUFFER_PERCENT = $(or $(PNR_HOLD_BUFFER_PERCENT_$(PNR_UNIT)),0)
 export PNR_TREE_SKEW = $(or $(PNR_TREE_SKEW_$(PNR_UNIT)),0)
+export PNR_EDGE_PINS = $(PNR_EDGE_PINS_$(PNR_UNIT))
+export PNR_EDGE_MACROS = $(PNR_EDGE_MACROS_$(PNR_UNIT))
+export PRE_IO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))pins.tcl
 export PRE_CTS_TCL = $(dir $(DESIGN_CONFIG))pre_cts.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))repair.tcl
 # a unit's ports are its buses to the neighbours, thousands of them, so they take every track
@@ -38,3 +41,7 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
+# timing repaired again on the routed wires (tools/pnr_route_repair.tcl), with the hold margin of the
+# earlier repairs, which the flow takes away from the routing stage
+export PNR_ROUTE_HOLD_MARGIN = $(HOLD_SLACK_MARGIN)
+export POST_DETAIL_ROUTE_TCL = $(abspath $(dir $(DESIGN_CONFIG))../../tools/pnr_route_repair.tcl)

@@ -3,9 +3,10 @@
 # mostly RAM macros get a lower utilization, because the macros' pins sit close together on one edge and
 # need routing room in front of it, and the register file's 6,357 ports and the ingress's 17,937 need the
 # die's edge.
-PNR_UNITS = time port host ingress vlan fdb streamid filter meter frer buffer $(EGRESS_PARTS) regs stats
-EGRESS_PARTS = egress_track egress_sched egress_arb egress_defer egress_edit egress_remark egress_rtag \
-  egress_count egress_cbs egress_reader egress_queue egress_schedregs egress_gates
+PNR_UNITS = time port host ingress $(CLASSIFY_PARTS) vlan fdb streamid filter meter frer buffer $(EGRESS_PARTS) \
+  regs stats
+CLASSIFY_PARTS = classify_arb classify_maint classify_delay classify_decide
+EGRESS_PARTS = egress_channel egress_dest egress_arb egress_deferarb egress_remark egress_count egress_schedregs
 
 PNR_TOP_time = nt_time_base
 PNR_PARAMS_time =
@@ -22,6 +23,26 @@ PNR_UTIL_host = 40
 PNR_TOP_ingress = nt_ingress
 PNR_PARAMS_ingress = NUM_PORTS=4
 PNR_UTIL_ingress = 20
+
+# The classification pipeline's own stages, at four ports. Their ports are records and the whole
+# configuration, thousands of bits for a few hundred to a few thousand cells, so the die is sized by its
+# edge: every port takes a track of its own.
+PNR_TOP_classify_arb = nt_ingress_arb
+PNR_PARAMS_classify_arb = NUM_PORTS=4
+PNR_UTIL_classify_arb = 1
+
+PNR_TOP_classify_maint = nt_maint_sched
+PNR_PARAMS_classify_maint =
+PNR_UTIL_classify_maint = 2
+
+# the longest delay line, the three stream identification stages of a 456-bit frame record
+PNR_TOP_classify_delay = nt_pipe_delay
+PNR_PARAMS_classify_delay = WIDTH=456 DEPTH=3
+PNR_UTIL_classify_delay = 20
+
+PNR_TOP_classify_decide = nt_fwd_decide
+PNR_PARAMS_classify_decide = NUM_PORTS=4
+PNR_UTIL_classify_decide = 2
 
 PNR_TOP_vlan = nt_vlan
 PNR_PARAMS_vlan = NUM_PORTS=4
@@ -41,6 +62,14 @@ PNR_UTIL_streamid = 12
 PNR_TOP_filter = nt_filter_gate
 PNR_PARAMS_filter = METER_COUNT=256 GCL_DEPTH=16
 PNR_UTIL_filter = 30
+# Without a bound the tree builder put the registers 526 to 962 ps after the edge at WC, the macros at the
+# late end, so the table's read reached meter_early_index late, and the hold repair padded the inputs to
+# the latest register.
+PNR_TREE_SKEW_filter = 100
+# The filter table's read leaves as the meter index in the cycle that the meter takes it, so those
+# outputs stand on the west edge beside the table's macros (pins.tcl).
+PNR_EDGE_PINS_filter = meter_early_valid meter_early_index*
+PNR_EDGE_MACROS_filter = u_filter.u_filter.*
 # The tree over the 302 macros reaches its earliest registers 536 ps after the edge at the slow corner, so
 # the port delays follow a neighbour 436 ps later, and hold is repaired to 30 ps, as for the buffer.
 PNR_NEIGHBOUR_LATENCY_filter = 436
@@ -98,21 +127,34 @@ PNR_HOLD_MARGIN_egress = 30
 PNR_PORT_HOLD_MARGIN_egress = 100
 
 # egress parts, as nt_egress instantiates them at four ports and 16 gate list entries
-PNR_TOP_egress_gates = nt_gate_list
-PNR_PARAMS_egress_gates = GCL_DEPTH=16
-PNR_UTIL_egress_gates = 40
 
-PNR_TOP_egress_sched = nt_sched
-PNR_PARAMS_egress_sched = HAS_PREEMPTABLE=1
-PNR_UTIL_egress_sched = 40
+# the preemptable channel of port 0: its reader, deferred counts, transmission selection, editor and
+# R-TAG stage with the paths between them
+PNR_TOP_egress_channel = nt_egress_channel
+PNR_PARAMS_egress_channel = NUM_PORTS=4 CHANNEL=1 BANK_INDEX_W=1
+PNR_UTIL_egress_channel = 40
 
-PNR_TOP_egress_cbs = nt_sched_cbs
-PNR_PARAMS_egress_cbs = NUM_MACS=2
-PNR_UTIL_egress_cbs = 40
+# Port 0's destination: its class queue, gate control list, transmission selection and credit-based shaper
+# with the paths between them. At 30% the core of the class queue alone gave 14 macro columns slots of
+# 23.4 um, short of the 27 um that a column with its pin edge in a supply stripe pair takes with its channel.
+PNR_TOP_egress_dest = nt_egress_dest
+PNR_PARAMS_egress_dest = GCL_DEPTH=16
+PNR_UTIL_egress_dest = 22
+# Without a bound the tree builder put every register of the class queue about 800 ps after the edge at WC,
+# 250 to 400 ps behind the macros, and the read row select then reached pop_desc late.
+PNR_TREE_SKEW_egress_dest = 50
+# The class queue's unbounded tree had its earliest sinks at 407 ps at WC, less 100 ps, as for the buffer.
+# The destination keeps that value, although its own bounded tree reaches its registers 468 to 487 ps after
+# the edge (README, section Port delays).
+PNR_NEIGHBOUR_LATENCY_egress_dest = 307
+# The outputs are repaired once more, as for the stream filters and gates, but against a neighbour only
+# 50 ps later, because a repair at 100 ps after the tree left pop_desc and the paths from input to output
+# of the class queue with no setup slack.
+PNR_PORT_HOLD_MARGIN_egress_dest = 50
 
-PNR_TOP_egress_track = nt_sched_track
-PNR_PARAMS_egress_track =
-PNR_UTIL_egress_track = 40
+PNR_TOP_egress_deferarb = nt_egress_defer_arb
+PNR_PARAMS_egress_deferarb = NUM_READERS=9
+PNR_UTIL_egress_deferarb = 40
 
 PNR_TOP_egress_schedregs = nt_sched_regs
 PNR_PARAMS_egress_schedregs = NUM_PORTS=4 GCL_DEPTH=16
@@ -121,37 +163,6 @@ PNR_UTIL_egress_schedregs = 40
 PNR_TOP_egress_remark = nt_egress_remark_regs
 PNR_PARAMS_egress_remark = NUM_PORTS=4
 PNR_UTIL_egress_remark = 40
-
-PNR_TOP_egress_queue = nt_egress_queue
-PNR_PARAMS_egress_queue =
-# at 30% the core of this version gave 14 macro columns slots of 23.4 um, short of the 27 um that a column
-# with its pin edge in a supply stripe pair takes with its channel
-PNR_UTIL_egress_queue = 22
-# Without a bound the tree builder put every register about 800 ps after the edge at WC, 250 to 400 ps
-# behind the macros, and the read row select then reached pop_desc late.
-PNR_TREE_SKEW_egress_queue = 50
-# the unbounded tree's earliest sinks at 407 ps at WC, less 100 ps, as for the buffer
-PNR_NEIGHBOUR_LATENCY_egress_queue = 307
-# The outputs are repaired once more, as for the stream filters and gates, but against a neighbour only
-# 50 ps later, because a repair at 100 ps after the tree left pop_desc and the paths from input to output
-# with no setup slack.
-PNR_PORT_HOLD_MARGIN_egress_queue = 50
-
-PNR_TOP_egress_reader = nt_egress_reader
-PNR_PARAMS_egress_reader = NUM_BANKS=2 START_CELLS=2 PREEMPTABLE=1 KEY_W=8
-PNR_UTIL_egress_reader = 40
-
-PNR_TOP_egress_defer = nt_egress_defer
-PNR_PARAMS_egress_defer = BANK_INDEX_W=1 FRAME_SLOTS=8
-PNR_UTIL_egress_defer = 40
-
-PNR_TOP_egress_edit = nt_egress_edit
-PNR_PARAMS_egress_edit = DEST_PORT=0
-PNR_UTIL_egress_edit = 40
-
-PNR_TOP_egress_rtag = nt_egress_rtag
-PNR_PARAMS_egress_rtag = DEST_PORT=0
-PNR_UTIL_egress_rtag = 40
 
 PNR_TOP_egress_arb = nt_egress_bank_arb
 PNR_PARAMS_egress_arb = NUM_READERS=9 KEY_W=8 SERVED_W=4
