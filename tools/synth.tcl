@@ -46,6 +46,23 @@ set options [list -top $top]
 foreach macro $macros {
   lappend options -blackbox $macro
 }
+# Modules left out of the layout of their parent's own logic (SYNTH_BOXES) are black boxes, named
+# box__hash by their parameters so that the stages and the reference can tell their variants apart.
+# SYNTH_KEEP names modules that stay whole with the ports of their text, for a child whose instances
+# can't all be black boxes.
+set boxes {}
+if {[info exists ::env(SYNTH_BOXES)]} {
+  set boxes $::env(SYNTH_BOXES)
+}
+foreach box $boxes {
+  lappend options -blackbox $box
+}
+if {[llength $boxes] > 0} {
+  lappend options -boxes_by_parameters
+}
+if {[info exists ::env(SYNTH_KEEP)] && $::env(SYNTH_KEEP) ne ""} {
+  set_keep_hierarchy -ports {*}$::env(SYNTH_KEEP)
+}
 foreach parameter $parameters {
   lappend options -parameter $parameter
 }
@@ -71,6 +88,10 @@ if {[info exists ::env(SYNTH_AIM)]} {
 synthesize -effort medium -goal speed -stages $out_dir/stages
 
 write_verilog $out_dir/$top.v
+# the ports of the black boxes, with their directions, in $top.ref.v.boxes
+if {[llength $boxes] > 0} {
+  write_reference $out_dir/$top.ref.v
+}
 report_design_area > $out_dir/area.rpt
 report_memories > $out_dir/memories.rpt
 report_results > $out_dir/results.rpt
