@@ -183,12 +183,24 @@ pnr_flow = $(MAKE) -j1 --no-keep-going --no-print-directory -f $(FLOW_HOME)/Make
   DESIGN_CONFIG=$(abspath syn/pnr/config.mk) PNR_UNIT=$(1) WORK_HOME=$(abspath $(PNR_BUILD)/$(1)) \
   PNR_NETLIST=$(abspath $(PNR_BUILD)/$(1)/$(PNR_TOP_$(1)).v) OPENROAD_EXE=$(PNR_OPENROAD) NUM_CORES=$(PNR_CORES)
 
+# The own logic of a composite module: its synthesized netlist, kept as TOP.boxed.v, loses the instances
+# of its children, whose pins become ports (syn/pnr/body_netlist); the map puts them back for pnr-eq.
+PNR_LIBERTY = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*) \
+  $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_128x64.lib
+pnr_body_file = $(PNR_BUILD)/$(1)/$(PNR_TOP_$(1))$(2)
+pnr_body = sh -c 'mv $(call pnr_body_file,$(1),.v) $(call pnr_body_file,$(1),.boxed.v) && \
+  syn/pnr/body_netlist split $(PNR_TOP_$(1)) $(call pnr_body_file,$(1),.boxed.v) \
+  $(call pnr_body_file,$(1),.ref.v.boxes) $(call pnr_body_file,$(1),.v) $(call pnr_body_file,$(1),.body.json) \
+  $(PNR_LIBERTY)'
+
 .PHONY: pnr
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 
 pnr-%:
 	@rm -rf $(PNR_BUILD)/$* && mkdir -p $(PNR_BUILD)/$*
-	@$(CHECK) pnr-$*-synth sh -c '$(call synth_run,$(PNR_BUILD)/$*,syn/pnr/synth.sdc,$(PNR_TOP_$*),$(PNR_PARAMS_$*))'
+	@$(CHECK) pnr-$*-synth sh -c '$(if $(PNR_BOXES_$*),SYNTH_BOXES="$(PNR_BOXES_$*)" SYNTH_KEEP="$(PNR_KEEP_$*)") \
+	  $(call synth_run,$(PNR_BUILD)/$*,syn/pnr/synth.sdc,$(PNR_TOP_$*),$(PNR_PARAMS_$*))'
+	$(if $(PNR_BOXES_$*),@$(CHECK) pnr-$*-body $(call pnr_body,$*))
 	@$(CHECK) pnr-$*-flow $(call pnr_flow,$*); flow=$$?; \
 	  $(CHECK) pnr-$*-corners sh -c '$(call pnr_flow,$*) GUI_TIMING=1 open_6_final.odb \
 	  <syn/pnr/corners.tcl >$(PNR_BUILD)/$*/corners.log 2>&1'; \
@@ -200,9 +212,14 @@ pnr-%:
 .PHONY: pnr-eq
 pnr-eq: $(addprefix pnr-eq-,$(PNR_UNITS))
 
+pnr_final = $(PNR_BUILD)/$(1)/results/asap7/$(1)/base/6_final.v
+
 pnr-eq-%:
-	@$(CHECK) pnr-eq-$* $(call pnr_equivalence,$(PNR_BUILD)/$*/eq,$(PNR_TOP_$*), \
-	  $(PNR_BUILD)/$*/results/asap7/$*/base/6_final.v,$(PNR_BUILD)/$*/stages,$(PNR_PARAMS_$*))
+	$(if $(PNR_BOXES_$*),@$(CHECK) pnr-eq-$*-restore syn/pnr/body_netlist restore \
+	  $(call pnr_body_file,$*,.body.json) $(call pnr_final,$*) $(call pnr_body_file,$*,.restored.v))
+	@$(CHECK) pnr-eq-$* $(if $(PNR_BOXES_$*),env PNR_EQ_BOXES="$(PNR_BOXES_$*)") \
+	  $(call pnr_equivalence,$(PNR_BUILD)/$*/eq,$(PNR_TOP_$*),$(if $(PNR_BOXES_$*), \
+	  $(call pnr_body_file,$*,.restored.v),$(call pnr_final,$*)),$(PNR_BUILD)/$*/stages,$(PNR_PARAMS_$*))
 
 # Netlist checks. The synthesized transparent clock stage runs its unit test in place of the RTL, and the
 # synthesized four-port build starts from unknown values in the four-state simulator and must leave reset

@@ -4,9 +4,10 @@
 # need routing room in front of it, and the register file's 6,357 ports and the ingress's 17,937 need the
 # die's edge.
 PNR_UNITS = time port host ingress $(CLASSIFY_PARTS) vlan fdb streamid filter meter frer buffer $(EGRESS_PARTS) \
-  regs stats
-CLASSIFY_PARTS = classify_arb classify_maint classify_delay classify_decide
-EGRESS_PARTS = egress_channel egress_dest egress_arb egress_deferarb egress_remark egress_count egress_schedregs
+  regs stats bridge_body
+CLASSIFY_PARTS = classify_arb classify_maint classify_delay classify_decide classify_body
+EGRESS_PARTS = egress_channel egress_dest egress_arb egress_deferarb egress_remark egress_count egress_schedregs \
+  egress_body
 
 PNR_TOP_time = nt_time_base
 PNR_PARAMS_time =
@@ -204,3 +205,5 @@ PNR_SETUP_MARGIN_stats = 70
 # The hold repair after the tree stopped at the flow's limit of 20 % of the cells and left -318 ps. With
 # an own limit the run stops instead of going on with hold unrepaired.
 PNR_HOLD_BUFFER_PERCENT_stats = 40
+
+include $(dir $(lastword $(MAKEFILE_LIST)))bodies.mk
