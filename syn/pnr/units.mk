@@ -71,8 +71,10 @@ PNR_TREE_SKEW_filter = 100
 # outputs stand on the west edge beside the table's macros (pins.tcl).
 PNR_EDGE_PINS_filter = meter_early_valid meter_early_index*
 PNR_EDGE_MACROS_filter = u_filter.u_filter.*
-# The tree over the 302 macros reaches its earliest registers 536 ps after the edge at the slow corner, so
-# the port delays follow a neighbour 436 ps later, and hold is repaired to 30 ps, as for the buffer.
+# The unbounded tree over the 302 macros reached its earliest registers 536 ps after the edge at the slow
+# corner, so the port delays follow a neighbour 436 ps later. The bounded tree reaches them 614 to 692 ps
+# after the edge, and the value is kept (README, section Port delays). Hold is repaired to 30 ps, as for
+# the buffer.
 PNR_NEIGHBOUR_LATENCY_filter = 436
 PNR_HOLD_MARGIN_filter = 30
 # The late neighbour latency times the outputs' hold at both corners, and the routed tree is faster at BC
