@@ -7,13 +7,7 @@ Each entry is a target not yet met, a failing test, or a weakness found by a tes
 Targets not met
 ===============
 
-.. list-table::
-   :header-rows: 1
-
-   * - Target
-     - State
-   * - Layout of every unit (``make pnr``)
-     - ``make pnr`` lays out each unit alone at reduced sizes, and the egress block by its 13 parts, against the port delay budget of README, section Port delays. Of the 26 units and parts, 20 meet every target, and every one routes clean and is proved equal to its RTL. Six miss after their second run on this budget, with these best figures: the stream filters and gates setup by 303.6 ps at WC on ``meter_early_index``, a cycle-8 output that the filter table's read drives through its tile select and the meter takes as a RAM read address in the same cycle, and by up to 172.6 ps on inputs padded for hold; the ingress setup by 25.0 ps at WC on an input padded for hold (``rx.data``); the buffer setup by 5.3 ps at WC and hold by 65.9 ps at BC on an output; the class queue setup by 10.9 ps at WC and hold by 20.9 ps at BC on an output; the statistics hold by 37.3 ps at BC on an output; and the read counts hold by 1.7 ps at BC on an output. The output hold misses at BC come from the port delays against a neighbour latency (entry Port delays of the unit layouts). The whole four-port egress block (``make pnr-egress``) was not laid out on this budget, and its one earlier run stopped in the router with 277 violations (entry Egress block layout). No layout figure of the whole bridge is claimed; ``make synth`` gives the synthesis figure of the default build. ``make formal`` proves the properties listed in the test plan, not the whole design.
+None. ``make pnr`` meets every layout target of the requirements on every unit and own-logic block, and ``make synth`` meets the clock by its estimate (README, sections Layout and Measured results).
 
 Weaknesses
 ==========
@@ -24,21 +18,23 @@ Weaknesses
    * - Item
      - Reason
    * - Output hold repair of the stream filters and gates
-     - The stream filters and gates meet hold at BC on their outputs only with a second hold repair of the outputs against a neighbour 100 ps later than the port delays' (12.3 ps of slack at BC in the run of this version, against an output minimum delay of -80 ps), because the hold repair works on estimates of the clock tree and the routed tree comes out faster. Without it the best of four runs missed by 29.0 ps. The margin of 100 ps was chosen from the 53 ps after the tree in a run stopped in the router and the -29.0 ps of an earlier routed run with the same settings, a drop of 82 ps, and no smaller margin was tried. The whole egress block's layout takes the same repair (entry Egress block layout).
+     - The stream filters and gates, the buffer and the read counts take a second hold repair of their outputs at the end of the clock tree stage against a neighbour 100 ps later than the port delays', and the egress destination one 50 ps later (``PNR_PORT_HOLD_MARGIN``, syn/pnr/port_hold.tcl), because the repair before the router works on estimates of the clock tree and the routed tree comes out faster. The margin of 100 ps was chosen from the 53 ps after the tree in a run of the stream filters and gates stopped in the router and the -29.0 ps of an earlier routed run with the same settings, a drop of 82 ps, and no smaller margin was tried. It was chosen before the repair on routed wires (tools/pnr_route_repair.tcl) was added, and whether that repair alone would now meet hold on those outputs was not tried.
    * - Clock margin at the slow corner
-     - ``make synth`` estimates the layout of the default build at 2,428 ps against 2,560 ps (2,305,917 cells, 476,549 registers), with its latest path from the register file's counter request index into the statistics. Synthesis aims at 96% of the period (tools/README.rst), and the slacks of the listed paths are against the period. The least of them keep 31.1 ps (a gate list's admin window into the scheduler's register read), 90.2 ps (the read counts' ``clear_done``) and 95.2 ps (``step_next`` into a gate list's next cycle close), and every other listed path keeps more than 98 ps. The reset paths from the unit reset registers to the ports keep 247.9 ps or more (``s_axil_arready``). Three runs of nearly the same design have put different paths 30 to 45 ps apart, so a margin under about 50 ps is not firm. The nets of many loads, the unit resets among them, are left unbuffered by synthesis, which counts their buffers as built, so their timing rests on the estimate and on each unit's layout. Units flattened into the top (the stream filters and gates, the recovery functions and the meters) show only when they hold one of the top's listed paths. The synthesis of the whole design takes more than 11 GB of memory.
+     - ``make synth`` estimates the layout of the default build at 2,411 ps against 2,560 ps (2,303,246 cells, 476,557 registers), with its latest path within a gate list's start engine in the egress block (``future`` into ``start_left``). Synthesis aims at 96% of the period (tools/README.rst), and the slacks of the listed paths are against the period. The least of them keep 24.9 ps (a gate list's admin window into its ``admin_entry`` output, which the scheduler's register read takes), 90.2 ps (the read counts' ``clear_done``) and 97.9 ps (a beat's byte count into the credit-based shaper's credit), and every other listed path keeps more than 98 ps. The reset paths from the unit reset registers to the ports keep 231.2 ps or more (``s_axil_arready``). Three runs of nearly the same design have put different paths 30 to 45 ps apart, so a margin under about 50 ps is not firm. The nets of many loads, the unit resets among them, are left unbuffered by synthesis, which counts their buffers as built, so their timing rests on the estimate and on each unit's layout. Units flattened into the top (the stream filters and gates, the recovery functions and the meters) show only when they hold one of the top's listed paths. The synthesis of the whole design takes more than 11 GB of memory.
    * - Coverage measure
-     - ``make coverage`` reports from CI's own runs, in which only the top-level tests run under Verilator, so the unit tests add no coverage data. It reached 99.0% of the RTL's lines (6,711 of 6,782) and 97.9% of its branches (2,729 of 2,788) over the 83 top-level tests, against 90% of each, and hit all 60 cover points (the ``.ci/run`` under ``taskset -c 0,1`` of the README, section Build and test), leaving 59 arms untaken. The earlier count over every unit and top-level test (99.7% and 99.4%, on the release before this one) left 16 arms untaken, so most of the arms that CI's runs leave untaken are taken only by unit tests. A branch is every arm of an if, an else-if chain, a case and a conditional operator, counted once for its place in the source. Seven arms begin with a ``return``, which Verilator 5.052 never counts, so they stay missed whatever the tests do (``reduce_step``, ``charged`` and ``family_rows``). The test plan lists the untaken arms by file.
+     - ``make coverage`` reports from CI's own runs, in which only the top-level tests run under Verilator, so the unit tests add no coverage data. It reached 99.0% of the RTL's lines (6,715 of 6,786) and 97.9% of its branches (2,731 of 2,790) over the 83 top-level tests, against 90% of each, and hit all 60 cover points (the ``.ci/run`` under ``taskset -c 0,1`` of the README, section Build and test), leaving 59 arms untaken. The earlier count over every unit and top-level test (99.7% and 99.4%, on the release before this one) left 16 arms untaken, so most of the arms that CI's runs leave untaken are taken only by unit tests. A branch is every arm of an if, an else-if chain, a case and a conditional operator, counted once for its place in the source. Seven arms begin with a ``return``, which Verilator 5.052 never counts, so they stay missed whatever the tests do (``reduce_step``, ``charged`` and ``family_rows``). The test plan lists the untaken arms by file.
    * - Unknown values accepted by the layout equivalence check
-     - The equivalence check of a routed unit lets an output or net that the reference's findings name as unknown take any value. In ``make pnr-eq-ingress`` these are the request outputs of channels 9 to 16, which the ingress laid out alone leaves undriven because the request interface takes its default size of 17 channels at four ports. A check of a copy of the routed netlist limited to the 9 driven channels showed every driven output equal under the strict rule, and that check is not a make target. In ``make pnr-eq-streamid`` it is the read one entry past the end of the cuckoo path in ``nt_stream_id_path`` (``move_dest``), whose value the select on the last index discards in every state the path reaches, by a reading of the RTL, not by a proof. Under the strict rule the check of the routed stream identification had no answer at a budget of 900 seconds, also for the layout of this version. The host port and the port have ``unique case`` statements whose unlisted values the reference leaves unknown, so ``make pnr-eq-host`` and ``make pnr-eq-port`` take the same rule. Copies of those two checks under the strict rule, which are not make targets, proved the host port's routed netlist and the port's before it gave its preemption state to the egress block equal, and were not run on the port's present layout. In ``make pnr-eq-buffer`` the unknowns are the outputs of lines 9 to 16 and of banks 2 and 3, which the four-port buffer laid out alone leaves undriven because its interfaces take their default sizes, and the read of a line's three-entry bank queue at the fourth value of its pointer, which the pointer never takes after reset, by a reading of the RTL. No strict check of the buffer was run. In ``make pnr-eq-filter`` it is the read of the 9-entry ``no_match_drop`` by a 4-bit index, by a register read address in ``nt_filter_gate`` and by a frame's port in ``nt_stream_filter``, which synthesis flags as able to pass the end. Only mapped register addresses and ports 0 to 8 reach it, by a reading of the RTL, not by a proof, and the routed filter was not checked under the strict rule. In ``make pnr-eq-egress_queue`` it is an ``x`` constant in ``nt_egress_queue`` that the check printed, which was not examined further. In ``make pnr-eq-egress`` it is the reads that synthesis flags as able to pass the end of ``credit`` in ``nt_sched_regs`` and of the operands of ``nt_gate_start``'s bit-serial steps, which were not checked further.
+     - The equivalence check of a routed unit lets an output or net that the reference's findings name as unknown take any value. In ``make pnr-eq-ingress`` these are the request outputs of channels 9 to 16, which the ingress laid out alone leaves undriven because the request interface takes its default size of 17 channels at four ports. A check of a copy of the routed netlist limited to the 9 driven channels showed every driven output equal under the strict rule, and that check is not a make target. In ``make pnr-eq-streamid`` it is the read one entry past the end of the cuckoo path in ``nt_stream_id_path`` (``move_dest``), whose value the select on the last index discards in every state the path reaches, by a reading of the RTL, not by a proof. Under the strict rule the check of the routed stream identification had no answer at a budget of 900 seconds on earlier layouts, and it was not run on the present one. The host port and the port have ``unique case`` statements whose unlisted values the reference leaves unknown, so ``make pnr-eq-host`` and ``make pnr-eq-port`` take the same rule. Copies of those two checks under the strict rule, which are not make targets, proved the host port's routed netlist and the port's before it gave its preemption state to the egress block equal, and were not run on the port's present layout. In ``make pnr-eq-buffer`` the unknowns are the outputs of lines 9 to 16 and of banks 2 and 3, which the four-port buffer laid out alone leaves undriven because its interfaces take their default sizes, and the read of a line's three-entry bank queue at the fourth value of its pointer, which the pointer never takes after reset, by a reading of the RTL. No strict check of the buffer was run. In ``make pnr-eq-filter`` it is the read of the 9-entry ``no_match_drop`` by a 4-bit index, by a register read address in ``nt_filter_gate`` and by a frame's port in ``nt_stream_filter``, which synthesis flags as able to pass the end. Only mapped register addresses and ports 0 to 8 reach it, by a reading of the RTL, not by a proof, and the routed filter was not checked under the strict rule. In ``make pnr-eq-egress_dest`` they are an ``x`` constant and an ``x`` index in ``nt_egress_dest``, in ``make pnr-eq-egress_channel`` an ``x`` constant in ``nt_egress_channel`` and in ``make pnr-eq-classify_maint`` one in ``nt_maint_sched``, as the check printed them, and none of these was examined further. In ``make pnr-eq-egress`` it is the reads that synthesis flags as able to pass the end of ``credit`` in ``nt_sched_regs`` and of the operands of ``nt_gate_start``'s bit-serial steps, which were not checked further.
+   * - Layout by units
+     - The bridge is laid out by 27 units, each alone against the port delay budget (README, section Layout), and no layout of the whole bridge, or of the whole classification pipeline or egress block, is claimed. Paths from one unit to another are timed by the budget's shares in each unit and whole only by ``make synth``, by its estimate. The other channels and destinations of the egress block, which differ from the laid-out ones by constants, are not laid out apart, and the host destination's own logic is laid out inside the egress block's. Three units meet setup at WC by less than 2 ps (the stream filters and gates 1.5 ps, the ingress and the egress destination 1.9 ps), so a change of tool version, seed or settings can turn them into misses. The repair on routed wires is laypnr's own step (tools/README.rst), and the OpenROAD flow has no step of its own that does it. ``make formal`` proves the properties listed in the test plan, not the whole design.
    * - Port delays of the unit layouts
-     - Units are laid out against the budget of README, section Port delays. No step checks that the units of the bridge keep joined pins within the 0.4 mm that the wire's 300 ps allows, because the bridge is not laid out whole. The fast corner's minimum input delay of 80 ps also serves WC, and a neighbour latency's early value is taken as half its WC value without a measurement, so inputs are padded for hold beyond what a slow neighbour needs, which costs setup on the padded inputs. A unit with a neighbour latency has its outputs checked for hold at BC against the late value, and its routed tree comes out 13 to 18 % faster than the estimates that the hold repair works on, so outputs that meet hold after global routing can miss it once routed: the statistics by 37.3 ps and the buffer by 65.9 ps, after meeting by 40.5 and 46.8 ps after global routing, and the class queue by 20.9 ps and the read counts by 1.7 ps. A latency for each corner, or port delays taken from the routed tree's own latency, would remove the cause, and neither is built. Two units that both have a neighbour latency are not covered when joined to each other. Combinational paths from an input to an output get 800 ps by an exception and are timed whole only by ``make synth``, for setup at WC.
+     - Units are laid out against the budget of README, section Port delays. No step checks that the units of the bridge keep joined pins within the 0.4 mm that the wire's 300 ps allows, because the bridge is not laid out whole. The fast corner's minimum input delay of 80 ps also serves WC, and a neighbour latency's early value is taken as half its WC value without a measurement, so inputs are padded for hold beyond what a slow neighbour needs, which costs setup on the padded inputs. A unit with a neighbour latency has its outputs checked for hold at BC against the late value, and its routed tree comes out 13 to 18 % faster than the estimates that the repairs before the router work on, so the outputs meet hold only by the repair on the routed wires (tools/pnr_route_repair.tcl). A latency for each corner, or port delays taken from the routed tree's own latency, would remove the cause, and neither is built. The stream filters and gates and the egress destination keep the neighbour latency of an earlier tree (436 ps, from a tree of 536 ps, and 307 ps, from the class queue's tree of 407 ps), under the value that their own bounded trees give by the rule of that section (514 and 368 ps); the larger value would add to the arrival of every input by more than it takes from their hold padding, and it was not tried. Two units that both have a neighbour latency are not covered when joined to each other. Combinational paths from an input to an output get 800 ps by an exception and are timed whole only by ``make synth``, for setup at WC. In the layout of a module's own logic every pin of a unit that it instantiates is a port with the budget's delays, so a path from one unit through that logic into another is timed as a path from an input to an output.
    * - Egress block layout
-     - ``make pnr`` lays out the 13 modules that the egress block instantiated before its split, each alone (README, section Layout), because the layout of the whole block (``make pnr-egress``, four ports with a pool of 4,096 cells and 512 descriptors a port) has not routed clean. Its one run, resumed from its own global route after the machine ran out of memory in the router, stopped with 277 router violations, 201 of them in the channel west of one macro column near the die's bottom edge, and the extraction refused the layout, so it gives no routed timing. After global routing it missed setup at WC by 61.1 ps on a path within channel 2 from the reader's frame entry into the editor's data register, a path between two parts that their own layouts do not time, and by 31.8 ps on an editor's output against the port delay of 850 ps. ``make pnr-eq-egress`` proved its routed netlist equal to the RTL in 247 seconds, with the reads past the end that the entry Unknown values accepted by the layout equivalence check names taken as free. The part runs time each part against the SDC's port delays alone. Against the port delay budget the class queue and the read counts miss (Layout of every unit, above), and the other eleven parts meet every target. The host's scheduler and editor, the express readers and the editors and R-TAG stages of ports 1 to 3 are forms of the laid-out modules that differ by a constant and are not laid out. A synthesis of the whole ``nt_egress`` alone misses the clock on a path from an input of the time interface into a gate list's restart engine, which the port's input delay of 850 ps starts late: by 311 ps from ``time_in.step_ns`` at the full sizes (481,178 cells) and by 292 ps from ``time_in.jump`` at the layout's sizes (458,546 cells). In the bridge these inputs come from the time base's registers (``step_ns_next`` through the adder of the entry below), and in ``make synth`` the latest listed path from ``step_ns_next``, into a gate list's ``cycle_next_close_step``, keeps 95.2 ps. The reduced pool and descriptor count are built only by that layout and by ``make test-egress_4p_reduced``, which runs the fill, random and reset scenarios of the testbench.
+     - ``make pnr`` lays out the egress block by its channel, its destination, its arbiters, registers and read counts, and its own logic (README, section Layout), because the layout of the whole block (``make pnr-egress``, four ports with a pool of 4,096 cells and 512 descriptors a port) has not routed clean. Its one run, before the port delays of README, section Port delays and before the repair on routed wires, resumed from its own global route after the machine ran out of memory in the router, stopped with 277 router violations, 201 of them in the channel west of one macro column near the die's bottom edge, and the extraction refused the layout, so it gives no routed timing. After global routing it missed setup at WC by 61.1 ps on a path within channel 2 from the reader's frame entry into the editor's data register, which the layout of the egress channel now times (70.5 ps of setup slack at WC for the whole channel), and by 31.8 ps on an editor's output against the port delay of 850 ps. ``make pnr-eq-egress`` proved its routed netlist equal to the RTL in 247 seconds, with the reads past the end that the entry Unknown values accepted by the layout equivalence check names taken as free. It was not run again. The host's scheduler, shaper and editor, the express channels and the channels and destinations of ports 1 to 3 are forms of the laid-out modules that differ by a constant and are not laid out apart. A synthesis of the whole ``nt_egress`` alone misses the clock on a path from an input of the time interface into a gate list's restart engine, which the port's input delay of 850 ps starts late: by 311 ps from ``time_in.step_ns`` at the full sizes (481,178 cells) and by 292 ps from ``time_in.jump`` at the layout's sizes (458,546 cells). In the bridge these inputs come from the time base's registers (``step_ns_next`` through the adder of the entry below), and in ``make synth`` the latest listed path from ``step_ns_next``, into a gate list's ``cycle_next_close_step``, keeps 118.1 ps. The reduced pool and descriptor count are built only by that layout and by ``make test-egress_4p_reduced``, which runs the fill, random and reset scenarios of the testbench.
    * - Read count RAM use
      - The read counts of a bank are 4 bits wide and sit in tiles of the 64-bit register file macro, one count a row, so at four ports 512 of the egress block's 1,072 macros hold a sixteenth of their capacity. Sixteen counts a row would need a write of one count within a row.
    * - Step of the next cycle into the gate lists
-     - ``step_ns_next`` of the time interface is formed without a register, from the increment registers and the fraction, because a new increment is used from the third cycle after its write (interface reference, section Time) and the step of the next cycle already uses it in the cycle the increment register shows it. Each gate list register that subtracts it forms its sum and the sum less 512 without it, so the step meets a 9-bit subtract and a select. In ``make synth`` its latest listed paths, into the next cycle's close step (``cycle_next_close_step``) and an entry's close step (``entry_close_step``), keep 95.2 and 101.4 ps.
+     - ``step_ns_next`` of the time interface is formed without a register, from the increment registers and the fraction, because a new increment is used from the third cycle after its write (interface reference, section Time) and the step of the next cycle already uses it in the cycle the increment register shows it. Each gate list register that subtracts it forms its sum and the sum less 512 without it, so the step meets a 9-bit subtract and a select. In ``make synth`` its latest listed paths, into the next cycle's close step (``cycle_next_close_step``) and an entry's close step (``entry_close_step``), keep 118.1 and 104.0 ps.
    * - Fast corner timing of exclusive-or cells
      - When the router reads the platform's fast-corner Liberty file of simple cells, it warns that the A-to-Y timing group of the XNOR2 and XOR2 cells has no match in the cell it links and passes it by. How paths through that pin are timed at the BC corner was not checked, so the BC hold slack of the layout table may leave them out.
    * - Clears after reset
@@ -58,7 +54,7 @@ Weaknesses
    * - Learning of frames dropped by the meter or frame elimination
      - The learn is committed in cycle 10, behind the filter and gate verdict but before the meter's (cycle 12), so a frame that the meter or frame elimination drops still learns its source address.
    * - Stream filter and gate timing
-     - Cycle 9 holds an 8-to-1 select of a 443-bit gate record, five 80-bit time compares side by side and the record merge, and the gate engine's E2 four time additions side by side ahead of the record shift, so neither has two compares or adds in series. The stream gate search orders its two times a cycle before it forms their difference, splits the seconds differences in two halves and forms its result in two cycles (115 cycles a search), and the engine's E1 time compares are split in two and joined in E2. The search forms the seconds on either side of its target in halves in its first two cycles, so no cycle holds two adds in series, and the unit takes its time from a register at its input and gives its table answer from a register at its output. In ``make synth`` the unit is flattened into the top, so its paths are known to keep at least the top's least listed slack (Clock margin at the slow corner). Synthesized alone at 256 meters and 16 list entries by ``make pnr-filter``, ``nt_filter_gate`` reaches 1,615 ps by the layout estimate, its latest path running from the filter table's read to ``meter_early_valid``. Cycle 3 of the MAC table holds a select among nine pending sets. The unit is laid out at 256 meters and 16 list entries, not at the default size (README, section Layout).
+     - Cycle 9 holds an 8-to-1 select of a 443-bit gate record, five 80-bit time compares side by side and the record merge, and the gate engine's E2 four time additions side by side ahead of the record shift, so neither has two compares or adds in series. The stream gate search orders its two times a cycle before it forms their difference, splits the seconds differences in two halves and forms its result in two cycles (115 cycles a search), and the engine's E1 time compares are split in two and joined in E2. The search forms the seconds on either side of its target in halves in its first two cycles, so no cycle holds two adds in series, and the unit takes its time from a register at its input and gives its table answer from a register at its output. In ``make synth`` the unit is flattened into the top, so its paths are known to keep at least the top's least listed slack (Clock margin at the slow corner). Synthesized alone at 256 meters and 16 list entries by ``make pnr-filter``, ``nt_filter_gate`` reaches 1,613 ps by the layout estimate, its latest path running from the filter table's read to ``meter_early_valid``. Cycle 3 of the MAC table holds a select among nine pending sets. The unit is laid out at 256 meters and 16 list entries, not at the default size (README, section Layout).
    * - Stream gate margins
      - The exactness of every gate change rests on entries of at least 32 cycles, a look-back of 45 cycles and a refresh every 32 cycles. The margins are argued in the unit document for cycle increments up to 2.6 ns and checked by assertion in the unit test, not proved.
    * - Stream gate list storage
@@ -100,7 +96,7 @@ Weaknesses
    * - MAC merge link model scope
      - The protocol model leaves out hold and release, link fault, reset, disabling and restarting verification, and the whole frames sent while verification runs. These are covered only by the directed and random cases of ``make test-mac_mm``. Its run time (103 seconds on a loaded machine) brings ``make model`` close to its five-minute limit.
    * - MAC merge resume and timing
-     - A continuation starts when the stream has its next beat, and the egress reader must then keep up as at a frame start, or the frame underruns. The unit testbench's sources never stall, so only the top-level tests exercise this. In ``make synth`` the port is built apart. Its latest listed paths are the receive MACs' ``sop`` outputs (109.8 ps express, 110.3 ps preemptable), the read response of the MAC merge registers (110.8 ps) and the egress stream's data through the transparent clock stage into the express transmit MAC's slot register (114.1 ps). A synthesis of the port alone at the slow corner (the synthesis script pointed at ``nt_port`` in a scratch run, not a make target), before this version's timing changes, estimated 1,252 ps.
+     - A continuation starts when the stream has its next beat, and the egress reader must then keep up as at a frame start, or the frame underruns. The unit testbench's sources never stall, so only the top-level tests exercise this. In ``make synth`` the port is built apart. Its latest listed paths are the preemptable receive stream's data output (110.4 ps), the egress streams' data into the preemptable transmit MAC's slot register (116.0 ps) and through the transparent clock stage into the express transmit MAC's (121.0 ps), and the transmit and receive timestamp offsets (125.1 and 131.0 ps). A synthesis of the port alone at the slow corner (the synthesis script pointed at ``nt_port`` in a scratch run, not a make target), before this version's timing changes, estimated 1,252 ps.
    * - MAC merge unit testbench
      - The line model, the model transmitter and the delimiter table in the testbench were written by the designer of the sublayer, from the standard and the interface reference, not by a separate verifier. The preemption delay bound is measured, not asserted. The coverage of the MAC unit tests is in the coverage entry above.
    * - Egress frame return
@@ -120,7 +116,7 @@ Weaknesses
    * - Scheduler testbench
      - Its MAC models never preempt, and it checks strict priority among eligible classes only through the bound checker's assertion that a popped class is eligible. Its reference schedule, including the replacement and swap after a time change with a swap pending and the admin entries read back, was written by the unit's designer from the interface reference.
    * - Start of a stripped frame
-     - A frame whose R-TAG is stripped leaves the transmit stage one cycle later than other frames. The egress unit test measured a worst enqueue-to-sop time of 9 cycles against its limit of 10 (``make test-egress``); the top-level latency test was not run with the stage. The stage's byte selection lies on the path from the editor's output register to the MAC. In ``make synth`` the port's part of that path, from the egress stream into a transmit MAC's slot register, keeps 109.1 ps. The stage is flattened into the top, so its own paths are known only to keep at least the top's least listed slack, 31.1 ps (Clock margin at the slow corner).
+     - A frame whose R-TAG is stripped leaves the transmit stage one cycle later than other frames. The egress unit test measured a worst enqueue-to-sop time of 9 cycles against its limit of 10 (``make test-egress``); the top-level latency test was not run with the stage. The stage's byte selection lies on the path from the editor's output register to the MAC. In ``make synth`` the port's part of that path, from the egress stream into a transmit MAC's slot register, keeps 116.0 ps. The stage is flattened into the top, so its own paths are known only to keep at least the top's least listed slack, 24.9 ps (Clock margin at the slow corner).
    * - Reset timeout bound
      - The bound of the interface reference (10,554 cycles in the eight-port build after the period ends, 2,076 with four ports, plus 10 or 2 cycles a command of tables 7 and 8) is counted from the receive arrival rule and the ingress pick bound, which rest on the arguments and proofs of the ingress unit. ``nt_frer_scan_check`` asserts it for every scan in the top-level tests, none of which loads the pipeline near the rule's limit. ``make test-frer`` drives nine frames in every ten slots, the rule's long-run limit, and measured the last of 64 resets 8,274 cycles after the first frame against 10,842; the bursts of up to 161 picks that the rule allows are not driven by any test.
    * - Latent steps after a decision on the same state
@@ -132,9 +128,9 @@ Weaknesses
    * - Recovery pipeline model bound
      - The Murphi model of the recovery pipeline explores runs of four operations with any idle cycles between them, so it is a bounded search, not a proof. With the timer a scan visit takes from the decision before it, four operations take 1,354,679 states and 54 seconds; five operations took 265 seconds on two cores without an error before that rule was added, and have not been run since.
    * - Recovery decision loop timing
-     - The cycle 12 loop holds a state select, a history bit test and shift, and a 20-bit saturating add, and stays in one cycle. A synthesis of ``nt_frer`` alone at history 32, on the design before a scan visit took the timer of the decision before it, reached 898 ps with its latest path in the cycle 11 preparation (``s11`` into ``s12_test_due``), not in the loop. A synthesis of ``nt_frer_recovery`` alone (history 32, RAMs as macros, ports given 1,000 ps of the period) estimated 1,299 ps, set by its ports. In ``make synth`` the unit is flattened into the top, so the paths of the loop are known only to keep at least the top's least listed slack, 31.1 ps, and the run names none of its own.
+     - The cycle 12 loop holds a state select, a history bit test and shift, and a 20-bit saturating add, and stays in one cycle. A synthesis of ``nt_frer`` alone at history 32, on the design before a scan visit took the timer of the decision before it, reached 898 ps with its latest path in the cycle 11 preparation (``s11`` into ``s12_test_due``), not in the loop. A synthesis of ``nt_frer_recovery`` alone (history 32, RAMs as macros, ports given 1,000 ps of the period) estimated 1,299 ps, set by its ports. In ``make synth`` the unit is flattened into the top, so the paths of the loop are known only to keep at least the top's least listed slack, 24.9 ps, and the run names none of its own.
    * - Meter timing
-     - The meter and one counter family met the clock in a synthesis of the unit alone with the RAM as a black box, whose output time was assumed, and by the synthesis estimate of the layout. In ``make synth`` the counter families are built apart and keep at least 107.6 ps (``s4_data`` into the ``snap_data`` output), while the meter is flattened into the top, so its paths are known only to keep at least the top's least listed slack, 31.1 ps, and none is named. The meter unit, laid out alone with 256 meters, keeps 947.9 ps of setup slack at the slow corner (README, section Layout). The statistics unit, which holds the counter families, kept 265.4 ps at the slow corner in its last clean layout with four ports and 256 meters, before the clear of every tile, and the layout of this version, which the router leaves with faults, keeps 482.3 ps by the global route's estimate of its wires.
+     - The meter and one counter family met the clock in a synthesis of the unit alone with the RAM as a black box, whose output time was assumed, and by the synthesis estimate of the layout. In ``make synth`` the counter families are built apart and keep at least 107.6 ps (``s4_data`` into the ``snap_data`` output), while the meter is flattened into the top, so its paths are known only to keep at least the top's least listed slack, 24.9 ps, and none is named. The meter unit, laid out alone with 256 meters, keeps 355.4 ps of setup slack at the slow corner, and the statistics unit, which holds the counter families, 13.4 ps with four ports and 256 meters, on the path from the event input of a counter family into its first stage (README, section Layout).
    * - Meter refresh bound
      - The refill is exact only while every meter is rewritten within 2^20 cycles. Idle positions refresh the meters in turn, which meets the bound with a large margin at the pipeline's load limit, but the margin is argued, not asserted.
    * - Meter and family RAM ports
@@ -182,7 +178,7 @@ Weaknesses
    * - R-TAG behind three received tags
      - The transmit stage looks behind a third tag only when the VLAN editor pushed one, as the parser finds an R-TAG behind at most two tags. A frame received with three tags and an R-TAG is sent with no R-TAG action, as the parser's flag says, and an R-TAG inserted in a frame received with three tags goes between its second and third tag.
    * - One-step transparent clock timing
-     - The residence is summed over two cycles, as one carry-save row of the two counts and the offset followed by two 24-bit halves. In ``make synth`` no register path of the stage is among the port's listed paths, and the stage lies on the port's path from the egress stream's data into the express transmit MAC's slot register (114.1 ps). A port synthesized alone, before this version's changes, reached 1,129 ps.
+     - The residence is summed over two cycles, as one carry-save row of the two counts and the offset followed by two 24-bit halves. In ``make synth`` no register path of the stage is among the port's listed paths, and the stage lies on the port's path from the egress stream's data into the express transmit MAC's slot register (121.0 ps). A port synthesized alone, before this version's changes, reached 1,129 ps.
    * - Transparent clock tests take the egress start from the line
      - The scoreboard applies the correction for the start character it saw, so the tests check the residence given the start, and the start itself only by the scheduling rules every test applies.
    * - Run time of the bank admission test

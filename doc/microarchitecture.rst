@@ -28,7 +28,7 @@ Reset distribution
 
 ``rst_n`` is registered once at the pin and once more for each unit instance of ``nt_bridge``: every port, every copy of the time, the time base, the host port, the ingress block, the classification pipeline, the buffer, the egress block, the statistics block, the register file and the top's decode of the MAC merge registers. Each unit's ``rst_n`` comes straight from a register of its own, and every unit enters and leaves reset two cycles after the pin (Reset and initialization in the interface reference). The unit registers are equal, and synthesis is told to keep them apart.
 
-The synthesis of the bridge (``make synth``) times the reset like any other input, from the pin through both stages to every register of the units, and writes the paths of the reset stages to a report of their own. There the latest path from a unit register, into the ingress block's parsers, keeps 54.0 ps of slack with wires longer than the layout estimate takes, and the paths from the unit registers to the ports keep 247.9 ps or more by the estimate (``s_axil_arready``). The layout of a unit times the reset inside it from its ``rst_n`` port.
+The synthesis of the bridge (``make synth``) times the reset like any other input, from the pin through both stages to every register of the units, and writes the paths of the reset stages to a report of their own. There the latest path from a unit register, into the ingress block's parsers, keeps 185.4 ps of slack in that report, and the paths from the unit registers to the ports keep 231.2 ps or more by the estimate (``s_axil_arready``). The layout of a unit times the reset inside it from its ``rst_n`` port.
 
 Internal interfaces
 ===================

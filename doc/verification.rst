@@ -695,7 +695,7 @@ Code that has no gates in the netlist is left out through ``dv/coverage_exclusio
 
 Verilator 5.052 never counts an arm whose first statement is a ``return``, as a small module with a case of returns in a function shows, so such an arm reads 0 in every test. Seven arms of the design are written so (``reduce_step`` in ``nt_gate_start``, ``charged`` in ``nt_sched_cbs`` and ``family_rows`` in ``nt_stats_family_regs``), and they are counted as missed.
 
-The ``make coverage`` of a clean-clone ``.ci/run`` under ``taskset -c 0,1`` on this version reached 99.0% of the lines (6,711 of 6,782) and 97.9% of the branches (2,729 of 2,788) over the 83 top-level tests and hit all 60 cover points. By unit:
+The ``make coverage`` of a clean-clone ``.ci/run`` on this version reached 99.0% of the lines (6,715 of 6,786) and 97.9% of the branches (2,731 of 2,790) over the 83 top-level tests and hit all 60 cover points. By unit:
 
 .. list-table::
    :header-rows: 1
@@ -713,11 +713,11 @@ The ``make coverage`` of a clean-clone ``.ci/run`` under ``taskset -c 0,1`` on t
      - 100.0% (42 of 42)
      - 100.0% (20 of 20)
    * - ``egress``
-     - 99.3% (1,482 of 1,492)
+     - 99.3% (1,484 of 1,494)
      - 98.8% (670 of 678)
    * - ``filter``
-     - 99.1% (670 of 676)
-     - 97.9% (286 of 292)
+     - 99.1% (672 of 678)
+     - 98.0% (288 of 294)
    * - ``frer``
      - 99.5% (433 of 435)
      - 98.7% (155 of 157)
@@ -752,8 +752,8 @@ The ``make coverage`` of a clean-clone ``.ci/run`` under ``taskset -c 0,1`` on t
      - 100.0% (32 of 32)
      - 100.0% (4 of 4)
    * - total
-     - 99.0% (6,711 of 6,782)
-     - 97.9% (2,729 of 2,788)
+     - 99.0% (6,715 of 6,786)
+     - 97.9% (2,731 of 2,790)
 
 The untaken arms of that run, by file: ``nt_parser`` 13, ``nt_regs`` 11, ``nt_host_port`` 7, ``nt_gate_cmd``, ``nt_gate_start``, ``nt_mac_rx`` and ``nt_stats_family_regs`` 3 each, ``nt_gate_search``, ``nt_sched_cbs`` and ``nt_stream_id_engine`` 2 each, and one each in ``nt_buf_free``, ``nt_egress_reader``, ``nt_egress_rtag``, ``nt_fdb``, ``nt_frer``, ``nt_frer_recovery``, ``nt_gate_engine``, ``nt_meter``, ``nt_mm_rx`` and ``nt_sched_regs`` (``build/coverage/report/arms``, 59 in all). Unit tests add no data now that they run under the default simulator, so arms that only unit tests take are counted as missed. They were not listed one by one.
 

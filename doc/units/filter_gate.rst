@@ -163,7 +163,7 @@ Every output record, every counter event and every command answer is compared. T
 Limitations
 ===========
 
-In ``make synth`` the unit is flattened into the top and none of its paths is among the listed ones (known issues, Clock margin at the slow corner). The deepest stages are cycle 9 (the 8-to-1 bank select of a 443-bit record, five 80-bit compares side by side, the state select and the record merge) and the engine's E2 (a time addition on the list entry as it comes out of the RAM, beside three others, then the record shift). Synthesized alone at 256 meters and 16 list entries, as ``make pnr-filter`` does, the unit reaches 1,615 ps by the layout estimate. Its latest path runs from the filter table's read to ``meter_early_valid``, which the meter takes in cycle 8, so it leaves through the table's tile select without a register. The latest path inside the unit, from a search's ``extend`` into its ``result``, keeps 147 ps more.
+In ``make synth`` the unit is flattened into the top and none of its paths is among the listed ones (known issues, Clock margin at the slow corner). The deepest stages are cycle 9 (the 8-to-1 bank select of a 443-bit record, five 80-bit compares side by side, the state select and the record merge) and the engine's E2 (a time addition on the list entry as it comes out of the RAM, beside three others, then the record shift). Synthesized alone at 256 meters and 16 list entries, as ``make pnr-filter`` does, the unit reaches 1,613 ps by the layout estimate. Its latest path runs from the filter table's read to ``meter_early_valid``, which the meter takes in cycle 8, so it leaves through the table's tile select without a register. The latest path inside the unit, from a search's ``extend`` into its ``result``, keeps 157 ps more.
 
 The operational lists take two copies and the admin lists a third, so the list RAMs hold ``3 * 256 * GCL_DEPTH`` entries of 37 bits (1.8 Mbit in the default build).
 
