@@ -158,7 +158,7 @@ Every row of the table above is from `make -j2 pnr` and then `make pnr-eq` on a 
 
 Every unit takes a hold uncertainty of 20 ps, the value in syn/pnr/constraint.sdc, which gives the reason. The ingress needed the smaller value: with 50 ps its hold repair reached the flow's buffer limit and left -22.4 ps at BC.
 
-The equivalence check of a routed unit (`make pnr-eq-NAME`, after `make pnr-NAME`) takes the inner stages that synthesis writes beside the netlist as hints, which let it pair the registers of the RTL with those of the netlist, and it fails when they are missing. Without them the routed ingress and stream identification got no answer, the ingress after 42 minutes with a budget of 3,000 seconds, and the gate control list's check had none after 1,652 seconds. An output or net that the RTL leaves unknown may take any value in the check when the reference's findings name it, because no netlist can match an unknown value whatever it holds (tools/README.rst). The table above names the units with such findings, and doc/known_issues.rst (Unknown values accepted by the layout equivalence check) gives what is known of each. The ingress laid out alone takes the request interface at its default size of 17 channels, and at four ports it drives 9 of them, so the others are undriven there (in the bridge the interface is sized to the channels present). Every driven output of the routed ingress was also shown equal under the strict rule, on an earlier layout, by a check of a copy of the routed netlist limited to those 9 channels that is not a make target. The host port and the port have `unique case` statements whose unlisted values the reference leaves unknown, and copies of their checks under the strict rule, which are not make targets, proved earlier layouts of both equal; they were not run on the present layouts. The check of a module's own logic puts the units back into the routed netlist as black boxes named by their parameters and compares them at their pins. A copy of the classification pipeline's routed own logic with one input of a delay line tied low was found to differ, so the check can fail there. Every unit of the table was checked with the hints.
+The equivalence check of a routed unit (`make pnr-eq-NAME`, after `make pnr-NAME`) takes the inner stages that synthesis writes beside the netlist as hints, which let it pair the registers of the RTL with those of the netlist, and it fails when they are missing. Without them the routed ingress and stream identification got no answer, the ingress after 42 minutes with a budget of 3,000 seconds, and the gate control list's check had none after 1,652 seconds. An output or net that the RTL leaves unknown may take any value in the check when the reference's findings name it, because no netlist can match an unknown value whatever it holds (tools/README.rst). The table above names the units with such findings, and doc/known_issues.rst (Unknown values accepted by the layout equivalence check) gives what is known of each. The ingress laid out alone takes the request interface at its default size of 17 channels, and at four ports it drives 9 of them, so the others are undriven there (in the bridge the interface is sized to the channels present). Every driven output of the routed ingress was also shown equal under the strict rule, on an earlier layout, by a check of a copy of the routed netlist limited to those 9 channels that is not a make target. The host port and the port have `unique case` statements whose unlisted values the reference leaves unknown, and copies of their checks under the strict rule, which are not make targets, proved earlier layouts of both equal; they were not run on the present layouts. The check of a module's own logic puts the units back into the routed netlist as black boxes named by their parameters and compares them at their pins; the egress block's destinations go back as their synthesized netlists, whose own units are black boxes. A copy of the classification pipeline's routed own logic with one input of a delay line tied low was found to differ, so the check can fail there. Every unit of the table was checked with the hints.
 
 The depth of the buffer's data, link and free list RAMs follows its pool, which fewer ports only fold into fewer and deeper banks. At four ports the full pool of 65,536 cells gives the buffer 3,072 macros (248,802 cells before layout), so the layout takes a pool of 4,096 cells (`POOL_CELLS`), which leaves 192 macros. Its reference leaves unknown the outputs of lines 9 to 16 and of banks 2 and 3, which the buffer's interfaces hold at their default sizes and the four-port buffer does not drive, and a read of a line's three-entry bank queue at the fourth value of its 2-bit pointer, which the pointer never takes after reset, by a reading of the RTL.
 
@@ -212,7 +212,7 @@ Every test runs once in CI, with its assertions on, under the simulator that is 
 
 Every step runs its jobs in parallel on all cores, the longest first. When `test` is asked together with `formal`, the proof jobs join the test step's pool right after its longest runs, so that the long runs of every step overlap, and with `coverage` that step only reports. The three Verilator builds of the design compile one at a time, each with every core. Unit tests of one design and testbench share a build: a test that names another in `NAME_BUILD` runs that test's executable with its own plusargs (`NAME_ARGS`) and seed, and keeps its own log, and a lock lets one test compile the build while the others wait. The mutant step runs each row's unit test under the default simulator and takes its result on clean RTL from the test step when that ran on the same sources. Every result line of the pool gives the wall and processor time of its run, which `build/test/NAME.status` (`build/coverage/test/NAME.status` for a run under coverage) also holds.
 
-The CI must end within 120 minutes on a two-core machine. A run of `.ci/run` on a clean clone of this version with an empty HOME under `taskset -c 0,1` took 2,741 s (45.7 minutes; the make command 2,727 s and 5,302 s of processor time), on a machine that ran nothing else meanwhile, and reported 236 passes, no failure and the one listed failure (`egress_seed21`, under the default simulator). Its processor time by part, as the result lines give it:
+The CI must end within 120 minutes on a two-core machine. A run of `.ci/run` on a clean clone of this version with an empty HOME under `taskset -c 0,1` took 3,655 s (60.9 minutes; the make command 3,648 s and 7,085 s of processor time) and reported 236 passes, no failure and the one listed failure (`egress_seed21`, under the default simulator). For its first eight minutes the equivalence checks of the layout ran on the machine's other six cores. An earlier run on an idle machine, on the version before this one's two changes to the RTL, which add no test, took 2,741 s (45.7 minutes; the make command 2,727 s and 5,302 s of processor time). The processor time of that earlier run by part, as the result lines give it:
 
 | Part | Processor time |
 | --- | --- |
@@ -226,7 +226,7 @@ The CI must end within 120 minutes on a two-core machine. A run of `.ci/run` on 
 
 | Command | Two cores (`taskset -c 0,1`) | Eight cores |
 | --- | --- | --- |
-| `.ci/run` on this version | 2,741 s (45.7 min), measured; 236 passed, 0 failed, 99.0% of lines (6,715 of 6,786), 97.9% of branches (2,731 of 2,790), 60 of 60 cover points | not measured on an idle machine (aim: 30 minutes) |
+| `.ci/run` on this version | 3,655 s (60.9 min), measured beside the layout's equivalence checks for eight minutes; 236 passed, 0 failed, 99.0% of lines (6,715 of 6,786), 97.9% of branches (2,731 of 2,790), 60 of 60 cover points | 1,951 s for the make command beside a layout run, not measured on an idle machine (aim: 30 minutes) |
 
 `make regress` was not run whole on this version. The 13 top-level tests that section Measured results names ran on this version under the default simulator, each passing, and `make test-stream_gate`, `make test-ram_1rw` and `make test-ram_1rw_two` passed under Verilator. An earlier whole run of `make regress`, before the changes of the egress block, the stream filters and gates and the guard band, passed 113 of its 116 runs, and the three that failed have passed under both simulators since.
 
