@@ -88,9 +88,16 @@ if {[info exists ::env(SYNTH_AIM)]} {
 synthesize -effort medium -goal speed -stages $out_dir/stages
 
 write_verilog $out_dir/$top.v
-# the ports of the black boxes, with their directions, in $top.ref.v.boxes
+# the ports of the black boxes, with their directions, in $top.ref.v.boxes, and the Liberty files read,
+# for the cells' pin directions
 if {[llength $boxes] > 0} {
   write_reference $out_dir/$top.ref.v
+  set handle [open $out_dir/liberty.txt w]
+  puts $handle [join $slow_libs "\n"]
+  foreach macro $macros {
+    puts $handle $platform/$macro.lib
+  }
+  close $handle
 }
 report_design_area > $out_dir/area.rpt
 report_memories > $out_dir/memories.rpt
