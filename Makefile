@@ -185,13 +185,12 @@ pnr_flow = $(MAKE) -j1 --no-keep-going --no-print-directory -f $(FLOW_HOME)/Make
 
 # The own logic of a composite module: its synthesized netlist, kept as TOP.boxed.v, loses the instances
 # of its children, whose pins become ports (syn/pnr/body_netlist); the map puts them back for pnr-eq.
-PNR_LIBERTY = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*) \
-  $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_128x64.lib
+# The cells' pin directions come from the Liberty files that synthesis read, which it lists in liberty.txt.
 pnr_body_file = $(PNR_BUILD)/$(1)/$(PNR_TOP_$(1))$(2)
 pnr_body = sh -c 'mv $(call pnr_body_file,$(1),.v) $(call pnr_body_file,$(1),.boxed.v) && \
   syn/pnr/body_netlist split $(PNR_TOP_$(1)) $(call pnr_body_file,$(1),.boxed.v) \
   $(call pnr_body_file,$(1),.ref.v.boxes) $(call pnr_body_file,$(1),.v) $(call pnr_body_file,$(1),.body.json) \
-  $(PNR_LIBERTY)'
+  $$(cat $(PNR_BUILD)/$(1)/liberty.txt)'
 
 .PHONY: pnr
 pnr: $(addprefix pnr-,$(PNR_UNITS))
