@@ -542,7 +542,7 @@ The FIFO holds 16 entries. Entries that arrive in one cycle are stored in ascend
 Table commands
 --------------
 
-Tables are read and written through a command register. Software writes the data and index registers, then ``TBL_CMD`` with bit 31 set. The command runs in maintenance slots once the bridge is initialized and earlier commands are done; commands run one at a time and in order. A write of ``TBL_CMD`` while a command is busy is ignored. ``TBL_STATUS`` shows busy until the command ends, then its status and result index, and ``TBL_DATA*`` then hold the result.
+Tables are read and written through a command register. Software writes the data and index registers, then ``TBL_CMD`` with bit 31 set. The command runs in maintenance slots once the bridge is initialized and earlier commands are done; commands run one at a time and in order. The command starts in the first maintenance slot after the cycle in which its ``TBL_CMD`` write takes place (during initialization, the first after initialization ends). ``TBL_STATUS`` and ``IRQ_STATUS`` bit 2 show its answer from the cycle after it answers, and ``irq`` rises in that cycle when the bit is enabled. A write of ``TBL_CMD`` while a command is busy is ignored. ``TBL_STATUS`` shows busy until the command ends, then its status and result index, and ``TBL_DATA*`` then hold the result.
 
 .. list-table::
    :header-rows: 1

@@ -48,7 +48,7 @@ Weaknesses
    * - Run time of the per-stream bound tests
      - On a shared machine under the default simulator ``top_stream_command_bounds`` (111,184 cycles) took 386 seconds, ``top_stream_gate_time_change`` (89,694 cycles) 399 seconds and ``top_frer_family_copy`` (47,481 cycles) 289 seconds, and ``top_min_stream_stash`` (211,816 cycles on the minimum build) 258 seconds of processor time, past the two minutes that most top-level tests keep to. The loaded windows are short (15,528 cycles of commands, about 6,000 cycles of copies), and most of the time goes to filling the table to 87%, to writing the 512 recovery functions to setting up and reading back 256 gates, and in the stash test to the 7,300 table commands of the churn.
    * - Start slot of a timed table command
-     - ``top_stream_command_bounds`` takes a command's starting maintenance slot to be the first cycle at or after its write in which the model picks no frame, and its answer the cycle in which ``irq`` is first seen high for the table done bit. The reference states neither the cycle in which a command first meets a slot nor the delay from the answer to ``irq``, so a design that took its command a cycle later would fail by that cycle.
+     - ``top_stream_command_bounds`` times a command from the first cycle at or after its ``TBL_CMD`` write in which the model picks no frame, and to the cycle in which ``irq`` is first seen high. The slot that starts the command is the first after the write, and ``irq`` rises a cycle after the answer (interface reference, Table commands), so the test counts up to one gap between maintenance slots and one cycle more than the bounds do, and a design that met the bounds could fail it under a load with long gaps between slots.
    * - Cover point sampling
      - ``cover_frer_wrap`` compares each sequenced frame with the last sequenced frame of any recovery function, so a wrap is seen only when no frame of another function falls between 65,535 and 0, and ``cover_frer_wrap_lost_reset`` counts a reset timeout of any function after such a wrap and a later lost count, not of the same function. The gate points take frame ends and frames in flight from the beats the MACs take from the egress stream, a few cycles ahead of the line. ``cover_mm_express_at_minimum`` reads the transmit MAC's ``fragment_long`` register through a hierarchical name, the meter points the meter's cycle 12 registers and the stream identification points the lookup's cycle 4 match, so a change of those names breaks the build of the cover modules. Covergroups are not used (test plan, section Coverage), so a cross of two features is written as one point a pair and only the pairs that the test plan names are counted.
    * - Learning of frames dropped by the meter or frame elimination
